@@ -1,0 +1,478 @@
+=====================================
+Skoll-CNN Interface Specification
+=====================================
+
+.. contents::
+   :depth: 2
+
+1 Block overview
+================
+
+Skoll-CNN runs one convolution layer per job. Jobs are 64-byte descriptors that
+software places in a ring in DRAM. The block fetches each descriptor through its
+AXI4 manager, checks it, reads activations, weights and post-processing
+parameters, and writes int8 outputs back to DRAM. Registers sit behind a 32-bit
+AXI4-Lite subordinate and one level interrupt reports completion and errors.
+
+This document specifies everything that can be seen at the ports. The testbench
+and the reference model are written from it.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports of ``sk_top`` are listed below. Every port is synchronous to ``clk``.
+
+=====================  ======  =====  =============================================
+Port                   Dir     Width  Description
+=====================  ======  =====  =============================================
+clk                    in      1      Clock
+rst_n                  in      1      Reset, active low, asynchronous assertion
+irq                    out     1      Level interrupt
+m_axi_awid             out     1      Write address ID, always 0
+m_axi_awaddr           out     40     Write address
+m_axi_awlen            out     8      Burst length minus one, 0 to 15
+m_axi_awsize           out     3      Always 5 (32 bytes)
+m_axi_awburst          out     2      Always 1 (INCR)
+m_axi_awcache          out     4      Always 4'b0011
+m_axi_awprot           out     3      Always 3'b000
+m_axi_awvalid          out     1
+m_axi_awready          in      1
+m_axi_wdata            out     256
+m_axi_wstrb            out     32
+m_axi_wlast            out     1
+m_axi_wvalid           out     1
+m_axi_wready           in      1
+m_axi_bid              in      1      Ignored
+m_axi_bresp            in      2
+m_axi_bvalid           in      1
+m_axi_bready           out     1
+m_axi_arid             out     1      Read address ID, always 0
+m_axi_araddr           out     40
+m_axi_arlen            out     8      0 to 15
+m_axi_arsize           out     3      Always 5
+m_axi_arburst          out     2      Always 1
+m_axi_arcache          out     4      Always 4'b0011
+m_axi_arprot           out     3      Always 3'b000
+m_axi_arvalid          out     1
+m_axi_arready          in      1
+m_axi_rid              in      1      Ignored
+m_axi_rdata            in      256
+m_axi_rresp            in      2
+m_axi_rlast            in      1
+m_axi_rvalid           in      1
+m_axi_rready           out     1
+s_axil_awaddr          in      12     Byte address, bits 1:0 ignored
+s_axil_awprot          in      3      Ignored
+s_axil_awvalid         in      1
+s_axil_awready         out     1
+s_axil_wdata           in      32
+s_axil_wstrb           in      4      Bytes with a clear strobe are not written
+s_axil_wvalid          in      1
+s_axil_wready          out     1
+s_axil_bresp           out     2      Always OKAY
+s_axil_bvalid          out     1
+s_axil_bready          in      1
+s_axil_araddr          in      12
+s_axil_arprot          in      3      Ignored
+s_axil_arvalid         in      1
+s_axil_arready         out     1
+s_axil_rdata           out     32
+s_axil_rresp           out     2      Always OKAY
+s_axil_rvalid          out     1
+s_axil_rready          in      1
+=====================  ======  =====  =============================================
+
+The top level has one parameter, ``SPARSE``. It is 0 for the dense build and 1
+for the sparse build. Each build has its own file list (``rtl/sk_dense.f`` and
+``rtl/sk_sparse.f``).
+
+2.2 AXI4 manager
+----------------
+
+Every transaction uses ID 0, so read data and write responses return in issue
+order. The manager keeps up to 16 read bursts and 8 write bursts outstanding.
+Bursts are INCR, 32 bytes per beat, 1 to 16 beats long, and never cross a 4 KB
+boundary. Addresses are aligned to 32 bytes. Write data of a burst is sent after
+its address has been issued, in burst order, and ``m_axi_wstrb`` marks exactly
+the bytes that belong to the output tensor. Reads may fetch bytes next to a
+tensor within the 32-byte beats that hold tensor bytes.
+
+``m_axi_rready`` and ``m_axi_bready`` can be held low by the block for a few
+cycles while an internal buffer is full. Write data never waits for a response.
+
+2.3 AXI4-Lite subordinate
+-------------------------
+
+The register space is 4 KB. Addresses that hold no register read as zero and
+ignore writes. Every response is OKAY. A write takes effect when both its
+address and data have been accepted. The subordinate accepts one write and one
+read at a time. When a read and a write arrive in the same cycle, the write is
+performed first.
+
+2.4 Reset
+---------
+
+``rst_n`` passes through a reset synchronizer. The internal reset asserts as
+soon as ``rst_n`` falls and is released two rising edges of ``clk`` after
+``rst_n`` rises. While the internal reset is asserted ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``,
+``m_axi_bready`` and ``irq`` are low, so no port accepts or offers a transfer
+while the logic behind it is in reset.
+
+A reset returns every register to its reset value, drops the job in progress
+and empties the queue (head and tail read 0). The AXI4 manager shares its reset
+with the memory it connects to, as the AXI protocol requires, so a reset in
+mid-traffic leaves no transaction that the block still expects an answer for.
+The first AXI4-Lite access after reset is accepted in the third cycle after
+``rst_n`` rises at the earliest.
+
+3 Registers
+===========
+
+3.1 Register map
+----------------
+
+Every register is 32 bits wide. Reserved bits read as zero. The access types
+are RO (read only), RW (read and write), W1C (write 1 to clear), WO (write
+only, reads as zero) and RC (read only, a write of any value clears it).
+
+======  ===============  ======  ============  ==========================================
+Offset  Name             Access  Reset         Description
+======  ===============  ======  ============  ==========================================
+0x000   ID               RO      0x534B0100    Block identifier and version
+0x004   BUILD            RO      see 3.2       Weight formats and RAM capacities
+0x008   CTRL             RW/WO   0x00000000    Run, abort and restart
+0x00C   STATUS           RO      0x00000000    Busy, halted, bus busy, last result
+0x010   RING_BASE_LO     RW      0x00000000    Ring base address, bits 31:6
+0x014   RING_BASE_HI     RW      0x00000000    Ring base address, bits 39:32
+0x018   RING_SIZE        RW      0x00000000    Ring size in descriptors
+0x01C   RING_HEAD        RO      0x00000000    Index of the next descriptor to run
+0x020   RING_TAIL        RW      0x00000000    Index one past the last descriptor written
+0x024   IRQ_STATUS       W1C     0x00000000    Interrupt causes
+0x028   IRQ_ENABLE       RW      0x00000000    Interrupt enables
+0x02C   TIMEOUT          RW      0x00010000    Bus timeout in cycles
+0x030   CORR_COUNT       RC      0x00000000    Corrected single-bit RAM errors
+0x034   SUSPECT          RO      0x00000000    Source logged as suspect
+0x038   ERR_ADDR_LO      RO      0x00000000    Address of the last bus error, bits 31:0
+0x03C   ERR_ADDR_HI      RO      0x00000000    Address of the last bus error, bits 39:32
+0x040   JOB_CYCLES       RO      0x00000000    Cycles of the last or current job
+0x044   BUSY_CYCLES      RO      0x00000000    Array busy cycles of that job
+0x048   JOB_COUNT        RO      0x00000000    Jobs ended since reset
+0x050   ERRLOG_STATUS    RO/W1C  0x00000000    Error log fill level and overflow
+0x054   ERRLOG_DATA0     RO      0x00000000    Oldest error log entry, word 0
+0x058   ERRLOG_DATA1     RO      0x00000000    Oldest error log entry, word 1
+0x05C   ERRLOG_POP       WO      0x00000000    Write any value to drop the oldest entry
+======  ===============  ======  ============  ==========================================
+
+3.2 Fields
+----------
+
+The fields of the registers with more than one field are listed below.
+
+=============  =======  ===========================================================
+Register       Bits     Field
+=============  =======  ===========================================================
+BUILD          3:0      Weight formats supported, bit n set for format n (dense build
+                        0x1, sparse build 0x2)
+BUILD          7:4      Operations supported, bit n set for operation n
+BUILD          15:8     log2 of activation words per bank half (10)
+BUILD          23:16    log2 of weight rows per store half (9)
+BUILD          31:24    Number of arrays (16)
+CTRL           0        RUN (RW). While set and not halted the block takes jobs
+CTRL           1        ABORT (WO). Writing 1 stops the job in progress
+CTRL           2        RESTART (WO). Writing 1 clears HALTED
+STATUS         0        BUSY. A job is in progress (from descriptor fetch to status)
+STATUS         1        HALTED. The last job failed; no job is taken until RESTART
+STATUS         2        BUS_BUSY. Transactions of a timed-out job are still unanswered
+STATUS         15:8     LAST_RESULT. Status code of the last job (section 6)
+IRQ_STATUS     0        DONE. A job with IRQ_ON_DONE ended successfully
+IRQ_STATUS     1        ERROR. A job failed
+IRQ_ENABLE     1:0      Enables, same positions as IRQ_STATUS
+SUSPECT        4:0      Source of the third failure (section 6.3)
+SUSPECT        31       VALID
+ERRLOG_STATUS  7:0      Number of entries held (0 to 16)
+ERRLOG_STATUS  8        OVERFLOW (W1C). An entry was dropped because the log was full
+=============  =======  ===========================================================
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+``JOB_CYCLES`` counts the cycles from the acceptance of a descriptor fetch to
+the cycle in which the job's status is set. ``BUSY_CYCLES`` counts the cycles
+of the same job in which the arrays take a valid (tile, weight block) pair. Both
+are cleared when the next job's descriptor fetch starts. The multiplier
+utilization of a job is BUSY_CYCLES over JOB_CYCLES, and section 7.4 gives the
+busy cycle count of a dense 3x3 layer.
+
+The C header ``include/sk_regs.h`` holds these offsets and fields. The
+testbench takes its register offsets from that header, so the two cannot drift.
+
+3.3 Error log
+-------------
+
+The error log is a FIFO of 16 entries. Each failure that the block detects
+pushes one entry. When the log is full the entry is dropped and OVERFLOW is
+set. Word 0 holds the tile and the source, word 1 the syndrome.
+
+==========  ======  ===============================================================
+Word        Bits    Field
+==========  ======  ===============================================================
+DATA0       11:0    Tile column (tile x index)
+DATA0       23:12   Tile row (tile y index)
+DATA0       28:24   Source: 0 to 15 array or position, 16 and up as in section 6.3
+DATA0       31:29   Kind (section 6.3)
+DATA1       31:0    Syndrome (checksum lane minus lane sum, or the failing RAM word
+                    address for a RAM error)
+==========  ======  ===============================================================
+
+4 Descriptor ring
+=================
+
+4.1 Ring operation
+------------------
+
+The ring holds RING_SIZE descriptors of 64 bytes at RING_BASE (64-byte
+aligned). Software writes descriptors at index TAIL and then advances TAIL
+modulo RING_SIZE. The block runs the descriptor at HEAD and advances HEAD
+modulo RING_SIZE when the job ends, whatever its result. The ring is empty
+when HEAD equals TAIL. Software must keep one entry free, so the ring is full
+when (TAIL + 1) modulo RING_SIZE equals HEAD.
+
+The block starts a job when RUN is set, HALTED and BUS_BUSY are clear, no job
+is in progress and HEAD differs from TAIL. When a job fails, HALTED is set and
+the queue stops until software writes RESTART. A job that ends successfully
+leaves the queue running.
+
+A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE while STATUS.BUSY is set
+takes effect for the next descriptor fetch. A write to RING_TAIL at any time is
+taken for the next comparison with HEAD, so a tail written during a descriptor
+fetch neither cancels nor repeats that fetch. A RING_SIZE of 0 or 1 stops the
+queue.
+
+4.2 Descriptor layout
+---------------------
+
+A descriptor is 16 little-endian 32-bit words. Words 12 to 15 are reserved and
+ignored.
+
+====  ==============  =======  ===================================================
+Word  Name            Bits     Field
+====  ==============  =======  ===================================================
+0     CONFIG          1:0      OP: 0 3x3 with pad 0, 1 3x3 with pad 1, 2 1x1
+0     CONFIG          5:4      WFMT: 0 dense int8, 1 sparse Winograd
+0     CONFIG          8        RELU
+0     CONFIG          9        IRQ_ON_DONE
+1     SIZE_HW         12:0     H, input height in pixels
+1     SIZE_HW         28:16    W, input width in pixels
+2     SIZE_CK         11:0     C, input channels
+2     SIZE_CK         28:16    K, output channels
+3     IN_ADDR         31:0     Input tensor address, bits 31:0
+4     OUT_ADDR        31:0     Output tensor address, bits 31:0
+5     WT_ADDR         31:0     Weight address, bits 31:0
+6     PAR_ADDR        31:0     Parameter table address, bits 31:0
+7     ADDR_HI         7:0      Input address, bits 39:32
+7     ADDR_HI         15:8     Output address, bits 39:32
+7     ADDR_HI         23:16    Weight address, bits 39:32
+7     ADDR_HI         31:24    Parameter address, bits 39:32
+8     IN_PIX_STRIDE   31:0     Bytes between horizontally adjacent input pixels
+9     IN_ROW_STRIDE   31:0     Bytes between vertically adjacent input pixels
+10    OUT_PIX_STRIDE  31:0     Bytes between horizontally adjacent output pixels
+11    OUT_ROW_STRIDE  31:0     Bytes between vertically adjacent output pixels
+====  ==============  =======  ===================================================
+
+4.3 Descriptor checks
+---------------------
+
+Before any data moves the descriptor is checked in the order below. The first
+check that fails gives the job's status and the job ends without a data read.
+
+=====  ===================================================================  ======
+Order  Condition for failure                                                Status
+=====  ===================================================================  ======
+1      OP is 3                                                              0x01
+2      WFMT is not supported by the build, or WFMT is 1 with OP 2           0x02
+3      H or W outside 1 to 4,096, C outside 1 to 2,048, K outside 1 to       0x03
+       4,096, or OP 0 with H or W below 3
+4      WT_ADDR or PAR_ADDR not a multiple of 32                             0x04
+5      IN_PIX_STRIDE below C, OUT_PIX_STRIDE below K, IN_ROW_STRIDE below   0x05
+       W x IN_PIX_STRIDE, or OUT_ROW_STRIDE below Wo x OUT_PIX_STRIDE
+6      A layer within the limits that this version does not run (section    0x06
+       8)
+=====  ===================================================================  ======
+
+5 DRAM formats
+==============
+
+5.1 Activations and outputs
+---------------------------
+
+Activations and outputs are int8 in NHWC order with byte-granular addresses
+and strides. Input element (y, x, c) is at IN_ADDR + y x IN_ROW_STRIDE + x x
+IN_PIX_STRIDE + c. Output element (y, x, k) is at OUT_ADDR + y x
+OUT_ROW_STRIDE + x x OUT_PIX_STRIDE + k. All address arithmetic is modulo
+2^40.
+
+The output size is Ho = H - 2 and Wo = W - 2 for OP 0, and Ho = H and Wo = W for
+OP 1 and OP 2. A job writes every output byte exactly once and writes no other
+byte. Bytes between pixels (where OUT_PIX_STRIDE exceeds K) and between rows
+are never written.
+
+5.2 Dense weights
+-----------------
+
+Dense 3x3 weights are packed as [kb][cb][ci][co][r][s] int8, where kb = k / 8,
+cb = c / 8, ci = c mod 8, co = k mod 8, and (r, s) is the filter tap (row,
+column). Entries for c >= C or k >= K are zero. The (kb, cb) block is 576 bytes
+at WT_ADDR + (kb x CB + cb) x 576, with CB = ceil(C / 8). Within a block, row ci
+is 72 bytes, and filter co of that row is 9 bytes at offset co x 9, tap (r, s)
+at offset r x 3 + s.
+
+Dense 1x1 weights use the same order with one tap: a (kb, cb) block is 64
+bytes at WT_ADDR + (kb x CB + cb) x 64, and weight (ci, co) is at byte
+ci x 8 + co.
+
+5.3 Parameter table
+-------------------
+
+The parameter table holds 16 bytes per output channel at PAR_ADDR + k x 16.
+
+======  =====  ===========================================
+Offset  Width  Field
+======  =====  ===========================================
+0       4      bias[k], int32, little endian
+4       4      mult[k], int32, little endian
+8       1      shift[k], bits 5:0 used, 0 to 63
+9       7      Ignored
+======  =====  ===========================================
+
+The block reads the entries of channels 0 to K - 1.
+
+6 Job results
+=============
+
+6.1 Job end
+-----------
+
+A job ends with a status code. The code goes to STATUS.LAST_RESULT, HEAD
+advances, JOB_COUNT increments and, for a failure, HALTED and IRQ_STATUS.ERROR
+are set. For success IRQ_STATUS.DONE is set when the descriptor has
+IRQ_ON_DONE. Before the status is set every write of the job has been answered
+(except after a timeout), so software can read the outputs on the interrupt.
+
+6.2 Status codes
+----------------
+
+The status codes are listed below.
+
+======  ===================  ====================================================
+Code    Name                 Meaning
+======  ===================  ====================================================
+0x00    OK                   Job completed; every output byte written once
+0x01    BAD_OP               Descriptor check 1
+0x02    BAD_FORMAT           Descriptor check 2
+0x03    BAD_SIZE             Descriptor check 3
+0x04    BAD_ALIGN            Descriptor check 4
+0x05    BAD_STRIDE           Descriptor check 5
+0x06    UNSUPPORTED          Descriptor check 6
+0x10    DESC_BUS_ERROR       The descriptor read returned SLVERR or DECERR
+0x11    BUS_SLVERR           A data read or write returned SLVERR
+0x12    BUS_DECERR           A data read or write returned DECERR
+0x13    TIMEOUT              No progress on the bus within TIMEOUT cycles
+0x14    ABORTED              ABORT was written during the job
+0x20    FAULT                A detected fault could not be recovered
+======  ===================  ====================================================
+
+For the bus errors ERR_ADDR holds the address of the failing burst.
+
+6.3 Fault sources and kinds
+---------------------------
+
+The error log source and kind codes are listed below.
+
+======  ================================  ======  ==============================
+Source  Meaning                           Kind    Meaning
+======  ================================  ======  ==============================
+0-15    Array or Winograd position        0       Lane relation
+16      Activation RAM                    1       V parity
+17      V RAM                             2       Input-transform check
+18      Weight RAM                        3       Output-transform check
+19      Accumulator RAM                   4       Update count
+20      Staging RAM                       5       RAM double error
+21      Parameter RAM                     6       Bus error
+22      Input transform                   7       Reserved
+23      Output transform
+24      Bus
+======  ================================  ======  ==============================
+
+6.4 Stop
+--------
+
+A stop (an uncorrectable fault, SLVERR or DECERR on any read or write, or
+ABORT) issues no new transaction and discards every uncommitted pass. Passes
+that committed before the stop finish their writes, write bursts already
+started finish with their data, and read data still arriving is accepted and
+dropped. When every outstanding transaction has been answered, the status is
+set. The bound from the stop to the status is the answer time of 16 reads and
+8 writes plus the write-out of two committed passes.
+
+A timeout ends the job at once. STATUS.BUS_BUSY stays set until every
+outstanding transaction has been answered or the block is reset, and blocks
+new jobs while set. TIMEOUT counts the cycles in which a transaction is
+outstanding or a VALID is offered and no handshake, read beat or write response
+occurs on the AXI4 manager.
+
+7 Arithmetic
+============
+
+7.1 Convolution
+---------------
+
+Inputs d and weights g are int8. For a 3x3 layer with pad p (0 or 1) the exact
+result is
+
+``acc[y][x][k] = sum over c < C, r < 3, s < 3 of d[y + r - p][x + s - p][c] x g[k][c][r][s]``
+
+where input pixels outside the tensor are zero. A 1x1 layer gives
+``acc[y][x][k] = sum over c of d[y][x][c] x g[k][c]``. The block computes 3x3
+layers as Winograd F(2x2, 3x3) with the scaled weight transform 2G, so its
+output transform yields 4 x acc, which is divided by exactly 4 as
+``(Y + 2) >>> 2``. The dense result equals acc bit for bit.
+
+7.2 Post-processing
+-------------------
+
+Each output channel k has bias b, multiplier m and shift s (section 5.3). The
+int8 output is computed from acc with 64-bit intermediate values:
+
+1. t = sat32(acc + b), where sat32 clamps to [-2^31, 2^31 - 1].
+2. p = t x m, a signed 64-bit product.
+3. q = p for s = 0, and q = (p + 2^(s - 1)) >>> s for s > 0 (half up,
+   arithmetic shift).
+4. q = max(q, 0) when RELU is set.
+5. out = q clamped to [-128, 127].
+
+7.3 Partial tiles and channels
+------------------------------
+
+Channel counts that are not a multiple of 8 are padded with zero channels on
+chip. Output tiles at the right and bottom edges can be partial. Their missing
+pixels are computed and never written.
+
+7.4 Busy cycles
+---------------
+
+A dense 3x3 layer keeps the arrays busy for T x KB x CB cycles, with T the
+number of 2x2 output tiles, ceil(Ho / 2) x ceil(Wo / 2), KB = ceil(K / 8) and CB =
+ceil(C / 8), when no sub-block is partial. The 56 x 56 x 64 to 64 layer with pad
+1 has 784 tiles and 50,176 busy cycles.
+
+8 Limits of this version
+========================
+
+The layer limits are H and W from 1 to 4,096 (at least 3 for OP 0), C from 1
+to 2,048 and K from 1 to 4,096. This version runs dense 3x3 layers with C up to
+512. Descriptors for 1x1 layers and for 3x3 layers with C above 512 end with
+status UNSUPPORTED. The README lists these as known issues.

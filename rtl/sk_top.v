@@ -1,0 +1,780 @@
+// ---------------------------------------------------------------------------
+// sk_top.v : Skoll-CNN top level
+// ---------------------------------------------------------------------------
+module sk_top #(
+    parameter integer SPARSE = 0
+) (
+    input wire clk,
+    input wire rst_n,
+    output wire irq,
+
+    // AXI4 manager
+    output wire [  0:0] m_axi_awid,
+    output wire [ 39:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire [  3:0] m_axi_awcache,
+    output wire [  2:0] m_axi_awprot,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [255:0] m_axi_wdata,
+    output wire [ 31:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  0:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  0:0] m_axi_arid,
+    output wire [ 39:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire [  3:0] m_axi_arcache,
+    output wire [  2:0] m_axi_arprot,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  0:0] m_axi_rid,
+    input  wire [255:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+
+    // AXI4-Lite subordinate
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready
+);
+
+  `include "sk_defs.vh"
+
+  // =========================================================================
+  // Reset
+  // =========================================================================
+  wire rst;
+
+  sk_reset_sync u_reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rst  (rst)
+  );
+
+  // =========================================================================
+  // Interconnect
+  // =========================================================================
+  // Job configuration, static while a job runs
+  wire                               cfg_pad;
+  wire                               cfg_relu;
+  wire [               SK_DIM_W-1:0] cfg_h;
+  wire [               SK_DIM_W-1:0] cfg_w;
+  wire [               SK_DIM_W-1:0] cfg_ho;
+  wire [               SK_DIM_W-1:0] cfg_wo;
+  wire [                SK_CH_W-1:0] cfg_c;
+  wire [                 SK_K_W-1:0] cfg_k;
+  wire [                SK_CB_W-1:0] cfg_cb;
+  wire [                SK_KB_W-1:0] cfg_kb;
+  wire [               SK_NKB_W-1:0] cfg_nkb;
+  wire [             SK_SHAPE_W-1:0] cfg_shape;
+  wire [                        2:0] cfg_bank_cols;
+  wire [              SK_ADDR_W-1:0] cfg_in_addr;
+  wire [              SK_ADDR_W-1:0] cfg_out_addr;
+  wire [              SK_ADDR_W-1:0] cfg_wt_addr;
+  wire [              SK_ADDR_W-1:0] cfg_par_addr;
+  wire [            SK_STRIDE_W-1:0] cfg_in_ps;
+  wire [            SK_STRIDE_W-1:0] cfg_in_rs;
+  wire [            SK_STRIDE_W-1:0] cfg_out_ps;
+  wire [            SK_STRIDE_W-1:0] cfg_out_rs;
+
+  // Registers to sequencer
+  wire                               job_valid;
+  wire                               job_ready;
+  wire [              SK_DESC_W-1:0] job_desc;
+  wire                               job_abort;
+  wire                               done_valid;
+  wire [                        7:0] done_status;
+  wire [              SK_ADDR_W-1:0] done_err_addr;
+  wire                               done_suspect_valid;
+  wire [               SK_SRC_W-1:0] done_suspect_src;
+  wire                               log_valid;
+  wire [              SK_TILE_W-1:0] log_tile_y;
+  wire [              SK_TILE_W-1:0] log_tile_x;
+  wire [               SK_SRC_W-1:0] log_src;
+  wire [              SK_KIND_W-1:0] log_kind;
+  wire [                       31:0] log_syndrome;
+  wire                               busy_pulse;
+
+  // Registers to DMA
+  wire                               desc_req_valid;
+  wire                               desc_req_ready;
+  wire [              SK_ADDR_W-1:0] desc_req_addr;
+  wire                               desc_rsp_valid;
+  wire [              SK_DESC_W-1:0] desc_rsp_data;
+  wire                               desc_rsp_err;
+  wire [                       31:0] timeout_cycles;
+  wire                               bus_busy;
+
+  // Sequencer to DMA
+  wire                               af_valid;
+  wire                               af_ready;
+  wire                               af_half;
+  wire [             SK_COORD_W-1:0] af_iy0;
+  wire [             SK_COORD_W-1:0] af_ix0;
+  wire [                        4:0] af_rows;
+  wire [                        4:0] af_cols;
+  wire                               af_done;
+  wire                               wf_valid;
+  wire                               wf_ready;
+  wire                               wf_half;
+  wire [                SK_KB_W-1:0] wf_kb0;
+  wire [               SK_NKB_W-1:0] wf_nkb;
+  wire                               wf_done;
+  wire                               wo_valid;
+  wire                               wo_ready;
+  wire                               wo_stg_half;
+  wire [                        3:0] wo_ntiles;
+  wire [     SK_SLOTS*SK_TILE_W-1:0] wo_tile_y;
+  wire [     SK_SLOTS*SK_TILE_W-1:0] wo_tile_x;
+  wire [                SK_KB_W-1:0] wo_kb0;
+  wire [               SK_NKB_W-1:0] wo_nkb;
+  wire                               wo_read_done;
+  wire                               wo_retired;
+  wire                               dma_stop;
+  wire                               dma_idle;
+  wire                               bus_err_valid;
+  wire [                        1:0] bus_err_resp;
+  wire [              SK_ADDR_W-1:0] bus_err_addr;
+  wire                               bus_timeout;
+
+  // Sequencer to transform (V fill)
+  wire                               vf_valid;
+  wire                               vf_ready;
+  wire                               vf_act_half;
+  wire                               vf_v_half;
+  wire [                        3:0] vf_ntiles;
+  wire [              SK_TILE_W-1:0] vf_reg_ty0;
+  wire [              SK_TILE_W-1:0] vf_reg_tx0;
+  wire [     SK_SLOTS*SK_TILE_W-1:0] vf_tile_y;
+  wire [     SK_SLOTS*SK_TILE_W-1:0] vf_tile_x;
+  wire [                SK_CB_W-1:0] vf_cb0;
+  wire [                        3:0] vf_ncb;
+  wire                               vf_done;
+
+  // Accumulate issue: weight rows
+  wire                               wt_rd_en;
+  wire                               wt_rd_half;
+  wire [               SK_WT_AW-1:0] wt_rd_row;
+  wire [               SK_WT_DW-1:0] wt_rd_data;
+  wire                               wx_valid;
+  wire [                        2:0] wx_row;
+  wire                               wrow_valid;
+  wire [                        2:0] wrow_idx;
+  wire [SK_NARR*SK_NCOL*SK_U_W-1:0] wrow_u;
+  wire [        SK_NARR*SK_UC_W-1:0] wrow_uc;
+
+  // Accumulate issue: V and tags
+  wire                               vb_rd_en;
+  wire                               vb_rd_half;
+  wire [               SK_VB_AW-1:0] vb_rd_addr;
+  wire [       SK_NARR*SK_VB_DW-1:0] vb_rd_data;
+  wire                               cl_in_valid;
+  wire [              SK_SLOT_W-1:0] cl_in_slot;
+  wire [                        2:0] cl_in_kb;
+  wire                               cl_in_first;
+  wire                               cl_in_swap;
+  wire                               cl_in_last;
+  wire                               cl_in_acc_half;
+  wire                               cl_pass_done;
+
+  // Sequencer to output unit (drain)
+  wire                               dr_valid;
+  wire                               dr_ready;
+  wire                               dr_acc_half;
+  wire                               dr_stg_half;
+  wire                               dr_par_half;
+  wire [                        3:0] dr_ntiles;
+  wire [                SK_KB_W-1:0] dr_kb0;
+  wire [               SK_NKB_W-1:0] dr_nkb;
+  wire [               SK_CNT_W-1:0] dr_cnt_expect;
+  wire                               dr_done;
+
+  // Scratchpad ports
+  wire [           SK_ACT_BANKS-1:0] act_wr_en;
+  wire                               act_wr_half;
+  wire [ SK_ACT_BANKS*SK_ACT_AW-1:0] act_wr_addr;
+  wire [ SK_ACT_BANKS*SK_ACT_DW-1:0] act_wr_data;
+  wire [           SK_ACT_BANKS-1:0] act_rd_en;
+  wire                               act_rd_half;
+  wire [ SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
+  wire [ SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  wire                               vb_wr_en;
+  wire                               vb_wr_half;
+  wire [               SK_VB_AW-1:0] vb_wr_addr;
+  wire [       SK_NARR*SK_VB_DW-1:0] vb_wr_data;
+  wire                               wt_wr_en;
+  wire                               wt_wr_half;
+  wire [               SK_WT_AW-1:0] wt_wr_row;
+  wire [               SK_WT_DW-1:0] wt_wr_data;
+  wire                               par_wr_en;
+  wire                               par_wr_half;
+  wire [              SK_PAR_AW-1:0] par_wr_addr;
+  wire [              SK_PAR_DW-1:0] par_wr_data;
+  wire                               par_rd_en;
+  wire                               par_rd_half;
+  wire [              SK_PAR_AW-1:0] par_rd_addr;
+  wire [              SK_PAR_DW-1:0] par_rd_data;
+  wire                               acc_rd_en;
+  wire                               acc_rd_half;
+  wire [             SK_ACCB_AW-1:0] acc_rd_addr;
+  wire [     SK_NARR*SK_ACCB_DW-1:0] acc_rd_data;
+  wire                               acc_wr_en;
+  wire                               acc_wr_half;
+  wire [             SK_ACCB_AW-1:0] acc_wr_addr;
+  wire [     SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
+  wire                               dacc_rd_en;
+  wire                               dacc_rd_half;
+  wire [             SK_ACCB_AW-1:0] dacc_rd_addr;
+  wire [     SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  wire                               stg_wr_en;
+  wire                               stg_wr_half;
+  wire [              SK_STG_AW-1:0] stg_wr_addr;
+  wire [              SK_STG_DW-1:0] stg_wr_data;
+  wire                               stg_ck_rd_en;
+  wire                               stg_ck_rd_half;
+  wire [              SK_STG_AW-1:0] stg_ck_rd_addr;
+  wire                               stg_ck_rd_dbe;
+  wire                               stg_rd_en;
+  wire                               stg_rd_half;
+  wire [              SK_STG_AW-1:0] stg_rd_addr;
+  wire [              SK_STG_DW-1:0] stg_rd_data;
+  wire [                        4:0] corr_inc;
+
+  // Fault reports to the sequencer
+  wire                               sp_err_valid;
+  wire [               SK_SRC_W-1:0] sp_err_src;
+  wire                               sp_err_half;
+  wire [                       31:0] sp_err_addr;
+  wire                               xf_err_valid;
+  wire [               SK_SRC_W-1:0] xf_err_src;
+  wire [              SK_KIND_W-1:0] xf_err_kind;
+  wire [              SK_SLOT_W-1:0] xf_err_slot;
+  wire [                       31:0] xf_err_syndrome;
+  wire                               cl_err_valid;
+  wire [               SK_SRC_W-1:0] cl_err_src;
+  wire [              SK_KIND_W-1:0] cl_err_kind;
+  wire [              SK_SLOT_W-1:0] cl_err_slot;
+  wire [                       31:0] cl_err_syndrome;
+  wire                               out_err_valid;
+  wire [               SK_SRC_W-1:0] out_err_src;
+  wire [              SK_KIND_W-1:0] out_err_kind;
+  wire [              SK_SLOT_W-1:0] out_err_slot;
+  wire [                       31:0] out_err_syndrome;
+
+  // =========================================================================
+  // Registers and job queue
+  // =========================================================================
+  sk_regs #(
+      .SPARSE(SPARSE)
+  ) u_regs (
+      .clk               (clk),
+      .rst               (rst),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .irq               (irq),
+      .desc_req_valid    (desc_req_valid),
+      .desc_req_ready    (desc_req_ready),
+      .desc_req_addr     (desc_req_addr),
+      .desc_rsp_valid    (desc_rsp_valid),
+      .desc_rsp_data     (desc_rsp_data),
+      .desc_rsp_err      (desc_rsp_err),
+      .timeout_cycles    (timeout_cycles),
+      .bus_busy          (bus_busy),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_desc          (job_desc),
+      .job_abort         (job_abort),
+      .done_valid        (done_valid),
+      .done_status       (done_status),
+      .done_err_addr     (done_err_addr),
+      .done_suspect_valid(done_suspect_valid),
+      .done_suspect_src  (done_suspect_src),
+      .log_valid         (log_valid),
+      .log_tile_y        (log_tile_y),
+      .log_tile_x        (log_tile_x),
+      .log_src           (log_src),
+      .log_kind          (log_kind),
+      .log_syndrome      (log_syndrome),
+      .busy_pulse        (busy_pulse),
+      .corr_inc          (corr_inc)
+  );
+
+  // =========================================================================
+  // Layer sequencer
+  // =========================================================================
+  sk_seq u_seq (
+      .clk               (clk),
+      .rst               (rst),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_desc          (job_desc),
+      .job_abort         (job_abort),
+      .done_valid        (done_valid),
+      .done_status       (done_status),
+      .done_err_addr     (done_err_addr),
+      .done_suspect_valid(done_suspect_valid),
+      .done_suspect_src  (done_suspect_src),
+      .log_valid         (log_valid),
+      .log_tile_y        (log_tile_y),
+      .log_tile_x        (log_tile_x),
+      .log_src           (log_src),
+      .log_kind          (log_kind),
+      .log_syndrome      (log_syndrome),
+      .busy_pulse        (busy_pulse),
+      .cfg_pad           (cfg_pad),
+      .cfg_relu          (cfg_relu),
+      .cfg_h             (cfg_h),
+      .cfg_w             (cfg_w),
+      .cfg_ho            (cfg_ho),
+      .cfg_wo            (cfg_wo),
+      .cfg_c             (cfg_c),
+      .cfg_k             (cfg_k),
+      .cfg_cb            (cfg_cb),
+      .cfg_kb            (cfg_kb),
+      .cfg_nkb           (cfg_nkb),
+      .cfg_shape         (cfg_shape),
+      .cfg_bank_cols     (cfg_bank_cols),
+      .cfg_in_addr       (cfg_in_addr),
+      .cfg_out_addr      (cfg_out_addr),
+      .cfg_wt_addr       (cfg_wt_addr),
+      .cfg_par_addr      (cfg_par_addr),
+      .cfg_in_ps         (cfg_in_ps),
+      .cfg_in_rs         (cfg_in_rs),
+      .cfg_out_ps        (cfg_out_ps),
+      .cfg_out_rs        (cfg_out_rs),
+      .af_valid          (af_valid),
+      .af_ready          (af_ready),
+      .af_half           (af_half),
+      .af_iy0            (af_iy0),
+      .af_ix0            (af_ix0),
+      .af_rows           (af_rows),
+      .af_cols           (af_cols),
+      .af_done           (af_done),
+      .wf_valid          (wf_valid),
+      .wf_ready          (wf_ready),
+      .wf_half           (wf_half),
+      .wf_kb0            (wf_kb0),
+      .wf_nkb            (wf_nkb),
+      .wf_done           (wf_done),
+      .wo_valid          (wo_valid),
+      .wo_ready          (wo_ready),
+      .wo_stg_half       (wo_stg_half),
+      .wo_ntiles         (wo_ntiles),
+      .wo_tile_y         (wo_tile_y),
+      .wo_tile_x         (wo_tile_x),
+      .wo_kb0            (wo_kb0),
+      .wo_nkb            (wo_nkb),
+      .wo_read_done      (wo_read_done),
+      .wo_retired        (wo_retired),
+      .dma_stop          (dma_stop),
+      .dma_idle          (dma_idle),
+      .bus_err_valid     (bus_err_valid),
+      .bus_err_resp      (bus_err_resp),
+      .bus_err_addr      (bus_err_addr),
+      .bus_timeout       (bus_timeout),
+      .vf_valid          (vf_valid),
+      .vf_ready          (vf_ready),
+      .vf_act_half       (vf_act_half),
+      .vf_v_half         (vf_v_half),
+      .vf_ntiles         (vf_ntiles),
+      .vf_reg_ty0        (vf_reg_ty0),
+      .vf_reg_tx0        (vf_reg_tx0),
+      .vf_tile_y         (vf_tile_y),
+      .vf_tile_x         (vf_tile_x),
+      .vf_cb0            (vf_cb0),
+      .vf_ncb            (vf_ncb),
+      .vf_done           (vf_done),
+      .wt_rd_en          (wt_rd_en),
+      .wt_rd_half        (wt_rd_half),
+      .wt_rd_row         (wt_rd_row),
+      .wx_valid          (wx_valid),
+      .wx_row            (wx_row),
+      .vb_rd_en          (vb_rd_en),
+      .vb_rd_half        (vb_rd_half),
+      .vb_rd_addr        (vb_rd_addr),
+      .cl_in_valid       (cl_in_valid),
+      .cl_in_slot        (cl_in_slot),
+      .cl_in_kb          (cl_in_kb),
+      .cl_in_first       (cl_in_first),
+      .cl_in_swap        (cl_in_swap),
+      .cl_in_last        (cl_in_last),
+      .cl_in_acc_half    (cl_in_acc_half),
+      .cl_pass_done      (cl_pass_done),
+      .dr_valid          (dr_valid),
+      .dr_ready          (dr_ready),
+      .dr_acc_half       (dr_acc_half),
+      .dr_stg_half       (dr_stg_half),
+      .dr_par_half       (dr_par_half),
+      .dr_ntiles         (dr_ntiles),
+      .dr_kb0            (dr_kb0),
+      .dr_nkb            (dr_nkb),
+      .dr_cnt_expect     (dr_cnt_expect),
+      .dr_done           (dr_done),
+      .sp_err_valid      (sp_err_valid),
+      .sp_err_src        (sp_err_src),
+      .sp_err_half       (sp_err_half),
+      .sp_err_addr       (sp_err_addr),
+      .xf_err_valid      (xf_err_valid),
+      .xf_err_src        (xf_err_src),
+      .xf_err_kind       (xf_err_kind),
+      .xf_err_slot       (xf_err_slot),
+      .xf_err_syndrome   (xf_err_syndrome),
+      .cl_err_valid      (cl_err_valid),
+      .cl_err_src        (cl_err_src),
+      .cl_err_kind       (cl_err_kind),
+      .cl_err_slot       (cl_err_slot),
+      .cl_err_syndrome   (cl_err_syndrome),
+      .out_err_valid     (out_err_valid),
+      .out_err_src       (out_err_src),
+      .out_err_kind      (out_err_kind),
+      .out_err_slot      (out_err_slot),
+      .out_err_syndrome  (out_err_syndrome)
+  );
+
+  // =========================================================================
+  // DMA
+  // =========================================================================
+  sk_dma u_dma (
+      .clk            (clk),
+      .rst            (rst),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .timeout_cycles (timeout_cycles),
+      .bus_busy       (bus_busy),
+      .desc_req_valid (desc_req_valid),
+      .desc_req_ready (desc_req_ready),
+      .desc_req_addr  (desc_req_addr),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp_data  (desc_rsp_data),
+      .desc_rsp_err   (desc_rsp_err),
+      .cfg_c          (cfg_c),
+      .cfg_k          (cfg_k),
+      .cfg_cb         (cfg_cb),
+      .cfg_h          (cfg_h),
+      .cfg_w          (cfg_w),
+      .cfg_ho         (cfg_ho),
+      .cfg_wo         (cfg_wo),
+      .cfg_bank_cols  (cfg_bank_cols),
+      .cfg_in_addr    (cfg_in_addr),
+      .cfg_out_addr   (cfg_out_addr),
+      .cfg_wt_addr    (cfg_wt_addr),
+      .cfg_par_addr   (cfg_par_addr),
+      .cfg_in_ps      (cfg_in_ps),
+      .cfg_in_rs      (cfg_in_rs),
+      .cfg_out_ps     (cfg_out_ps),
+      .cfg_out_rs     (cfg_out_rs),
+      .af_valid       (af_valid),
+      .af_ready       (af_ready),
+      .af_half        (af_half),
+      .af_iy0         (af_iy0),
+      .af_ix0         (af_ix0),
+      .af_rows        (af_rows),
+      .af_cols        (af_cols),
+      .af_done        (af_done),
+      .wf_valid       (wf_valid),
+      .wf_ready       (wf_ready),
+      .wf_half        (wf_half),
+      .wf_kb0         (wf_kb0),
+      .wf_nkb         (wf_nkb),
+      .wf_done        (wf_done),
+      .wo_valid       (wo_valid),
+      .wo_ready       (wo_ready),
+      .wo_stg_half    (wo_stg_half),
+      .wo_ntiles      (wo_ntiles),
+      .wo_tile_y      (wo_tile_y),
+      .wo_tile_x      (wo_tile_x),
+      .wo_kb0         (wo_kb0),
+      .wo_nkb         (wo_nkb),
+      .wo_read_done   (wo_read_done),
+      .wo_retired     (wo_retired),
+      .dma_stop       (dma_stop),
+      .dma_idle       (dma_idle),
+      .bus_err_valid  (bus_err_valid),
+      .bus_err_resp   (bus_err_resp),
+      .bus_err_addr   (bus_err_addr),
+      .bus_timeout    (bus_timeout),
+      .act_wr_en      (act_wr_en),
+      .act_wr_half    (act_wr_half),
+      .act_wr_addr    (act_wr_addr),
+      .act_wr_data    (act_wr_data),
+      .wt_wr_en       (wt_wr_en),
+      .wt_wr_half     (wt_wr_half),
+      .wt_wr_row      (wt_wr_row),
+      .wt_wr_data     (wt_wr_data),
+      .par_wr_en      (par_wr_en),
+      .par_wr_half    (par_wr_half),
+      .par_wr_addr    (par_wr_addr),
+      .par_wr_data    (par_wr_data),
+      .stg_rd_en      (stg_rd_en),
+      .stg_rd_half    (stg_rd_half),
+      .stg_rd_addr    (stg_rd_addr),
+      .stg_rd_data    (stg_rd_data)
+  );
+
+  assign m_axi_awid = 1'b0;
+  assign m_axi_arid = 1'b0;
+
+  // =========================================================================
+  // Scratchpads
+  // =========================================================================
+  sk_spad u_spad (
+      .clk           (clk),
+      .rst           (rst),
+      .act_wr_en     (act_wr_en),
+      .act_wr_half   (act_wr_half),
+      .act_wr_addr   (act_wr_addr),
+      .act_wr_data   (act_wr_data),
+      .act_rd_en     (act_rd_en),
+      .act_rd_half   (act_rd_half),
+      .act_rd_addr   (act_rd_addr),
+      .act_rd_data   (act_rd_data),
+      .vb_wr_en      (vb_wr_en),
+      .vb_wr_half    (vb_wr_half),
+      .vb_wr_addr    (vb_wr_addr),
+      .vb_wr_data    (vb_wr_data),
+      .vb_rd_en      (vb_rd_en),
+      .vb_rd_half    (vb_rd_half),
+      .vb_rd_addr    (vb_rd_addr),
+      .vb_rd_data    (vb_rd_data),
+      .wt_wr_en      (wt_wr_en),
+      .wt_wr_half    (wt_wr_half),
+      .wt_wr_row     (wt_wr_row),
+      .wt_wr_data    (wt_wr_data),
+      .wt_rd_en      (wt_rd_en),
+      .wt_rd_half    (wt_rd_half),
+      .wt_rd_row     (wt_rd_row),
+      .wt_rd_data    (wt_rd_data),
+      .par_wr_en     (par_wr_en),
+      .par_wr_half   (par_wr_half),
+      .par_wr_addr   (par_wr_addr),
+      .par_wr_data   (par_wr_data),
+      .par_rd_en     (par_rd_en),
+      .par_rd_half   (par_rd_half),
+      .par_rd_addr   (par_rd_addr),
+      .par_rd_data   (par_rd_data),
+      .acc_rd_en     (acc_rd_en),
+      .acc_rd_half   (acc_rd_half),
+      .acc_rd_addr   (acc_rd_addr),
+      .acc_rd_data   (acc_rd_data),
+      .acc_wr_en     (acc_wr_en),
+      .acc_wr_half   (acc_wr_half),
+      .acc_wr_addr   (acc_wr_addr),
+      .acc_wr_data   (acc_wr_data),
+      .dacc_rd_en    (dacc_rd_en),
+      .dacc_rd_half  (dacc_rd_half),
+      .dacc_rd_addr  (dacc_rd_addr),
+      .dacc_rd_data  (dacc_rd_data),
+      .stg_wr_en     (stg_wr_en),
+      .stg_wr_half   (stg_wr_half),
+      .stg_wr_addr   (stg_wr_addr),
+      .stg_wr_data   (stg_wr_data),
+      .stg_ck_rd_en  (stg_ck_rd_en),
+      .stg_ck_rd_half(stg_ck_rd_half),
+      .stg_ck_rd_addr(stg_ck_rd_addr),
+      .stg_ck_rd_dbe (stg_ck_rd_dbe),
+      .stg_rd_en     (stg_rd_en),
+      .stg_rd_half   (stg_rd_half),
+      .stg_rd_addr   (stg_rd_addr),
+      .stg_rd_data   (stg_rd_data),
+      .corr_inc      (corr_inc),
+      .sp_err_valid  (sp_err_valid),
+      .sp_err_src    (sp_err_src),
+      .sp_err_half   (sp_err_half),
+      .sp_err_addr   (sp_err_addr)
+  );
+
+  // =========================================================================
+  // Transform unit
+  // =========================================================================
+  sk_xform u_xform (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_pad        (cfg_pad),
+      .cfg_h          (cfg_h),
+      .cfg_w          (cfg_w),
+      .cfg_cb         (cfg_cb),
+      .cfg_bank_cols  (cfg_bank_cols),
+      .vf_valid       (vf_valid),
+      .vf_ready       (vf_ready),
+      .vf_act_half    (vf_act_half),
+      .vf_v_half      (vf_v_half),
+      .vf_ntiles      (vf_ntiles),
+      .vf_reg_ty0     (vf_reg_ty0),
+      .vf_reg_tx0     (vf_reg_tx0),
+      .vf_tile_y      (vf_tile_y),
+      .vf_tile_x      (vf_tile_x),
+      .vf_cb0         (vf_cb0),
+      .vf_ncb         (vf_ncb),
+      .vf_done        (vf_done),
+      .act_rd_en      (act_rd_en),
+      .act_rd_half    (act_rd_half),
+      .act_rd_addr    (act_rd_addr),
+      .act_rd_data    (act_rd_data),
+      .vb_wr_en       (vb_wr_en),
+      .vb_wr_half     (vb_wr_half),
+      .vb_wr_addr     (vb_wr_addr),
+      .vb_wr_data     (vb_wr_data),
+      .wx_valid       (wx_valid),
+      .wx_row         (wx_row),
+      .wt_rd_data     (wt_rd_data),
+      .wrow_valid     (wrow_valid),
+      .wrow_idx       (wrow_idx),
+      .wrow_u         (wrow_u),
+      .wrow_uc        (wrow_uc),
+      .xf_err_valid   (xf_err_valid),
+      .xf_err_src     (xf_err_src),
+      .xf_err_kind    (xf_err_kind),
+      .xf_err_slot    (xf_err_slot),
+      .xf_err_syndrome(xf_err_syndrome)
+  );
+
+  // =========================================================================
+  // Systolic cluster
+  // =========================================================================
+  sk_cluster u_cluster (
+      .clk            (clk),
+      .rst            (rst),
+      .wrow_valid     (wrow_valid),
+      .wrow_idx       (wrow_idx),
+      .wrow_u         (wrow_u),
+      .wrow_uc        (wrow_uc),
+      .cl_in_valid    (cl_in_valid),
+      .cl_in_v        (vb_rd_data),
+      .cl_in_slot     (cl_in_slot),
+      .cl_in_kb       (cl_in_kb),
+      .cl_in_first    (cl_in_first),
+      .cl_in_swap     (cl_in_swap),
+      .cl_in_last     (cl_in_last),
+      .cl_in_acc_half (cl_in_acc_half),
+      .acc_rd_en      (acc_rd_en),
+      .acc_rd_half    (acc_rd_half),
+      .acc_rd_addr    (acc_rd_addr),
+      .acc_rd_data    (acc_rd_data),
+      .acc_wr_en      (acc_wr_en),
+      .acc_wr_half    (acc_wr_half),
+      .acc_wr_addr    (acc_wr_addr),
+      .acc_wr_data    (acc_wr_data),
+      .cl_pass_done   (cl_pass_done),
+      .cl_err_valid   (cl_err_valid),
+      .cl_err_src     (cl_err_src),
+      .cl_err_kind    (cl_err_kind),
+      .cl_err_slot    (cl_err_slot),
+      .cl_err_syndrome(cl_err_syndrome)
+  );
+
+  // =========================================================================
+  // Output unit
+  // =========================================================================
+  sk_out u_out (
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_relu        (cfg_relu),
+      .cfg_k           (cfg_k),
+      .dr_valid        (dr_valid),
+      .dr_ready        (dr_ready),
+      .dr_acc_half     (dr_acc_half),
+      .dr_stg_half     (dr_stg_half),
+      .dr_par_half     (dr_par_half),
+      .dr_ntiles       (dr_ntiles),
+      .dr_kb0          (dr_kb0),
+      .dr_nkb          (dr_nkb),
+      .dr_cnt_expect   (dr_cnt_expect),
+      .dr_done         (dr_done),
+      .dacc_rd_en      (dacc_rd_en),
+      .dacc_rd_half    (dacc_rd_half),
+      .dacc_rd_addr    (dacc_rd_addr),
+      .dacc_rd_data    (dacc_rd_data),
+      .par_rd_en       (par_rd_en),
+      .par_rd_half     (par_rd_half),
+      .par_rd_addr     (par_rd_addr),
+      .par_rd_data     (par_rd_data),
+      .stg_wr_en       (stg_wr_en),
+      .stg_wr_half     (stg_wr_half),
+      .stg_wr_addr     (stg_wr_addr),
+      .stg_wr_data     (stg_wr_data),
+      .stg_ck_rd_en    (stg_ck_rd_en),
+      .stg_ck_rd_half  (stg_ck_rd_half),
+      .stg_ck_rd_addr  (stg_ck_rd_addr),
+      .stg_ck_rd_dbe   (stg_ck_rd_dbe),
+      .out_err_valid   (out_err_valid),
+      .out_err_src     (out_err_src),
+      .out_err_kind    (out_err_kind),
+      .out_err_slot    (out_err_slot),
+      .out_err_syndrome(out_err_syndrome)
+  );
+
+  // The sparse weight decoder and its 16 weight banks take the place of the
+  // dense weight store and weight transform in the sparse build.
+
+endmodule
