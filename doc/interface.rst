@@ -450,7 +450,8 @@ int8 output is computed from acc with 64-bit intermediate values:
 1. t = sat32(acc + b), where sat32 clamps to [-2^31, 2^31 - 1].
 2. p = t x m, a signed 64-bit product.
 3. q = p for s = 0, and q = (p + 2^(s - 1)) >>> s for s > 0 (half up,
-   arithmetic shift).
+   arithmetic shift). The sum is exact, so it needs 65 bits; the same value is
+   (p >>> s) + bit s - 1 of p.
 4. q = max(q, 0) when RELU is set.
 5. out = q clamped to [-128, 127].
 

@@ -131,7 +131,7 @@ static int winograd(const sk_layer_t *l, const int8_t *in, const int16_t *u,
   int ho = sk_model_out_h(l);
   int wo = sk_model_out_w(l);
   int pad = l->op == SK_OP_3X3_PAD1 ? 1 : 0;
-  int32_t *v = malloc(sizeof(int32_t) * 16 * l->c);
+  int32_t *v = (int32_t *)malloc(sizeof(int32_t) * 16 * l->c);
   if (v == NULL) return SK_MODEL_NO_MEMORY;
 
   for (int ty = 0; ty < (ho + 1) / 2; ty++)
@@ -253,7 +253,7 @@ int sk_model_layer(const sk_layer_t *l, const int8_t *in, const int8_t *wt,
   if (rc != SK_MODEL_OK) return rc;
 
   long n = out_count(l);
-  int64_t *wide = malloc(sizeof(int64_t) * n);
+  int64_t *wide = (int64_t *)malloc(sizeof(int64_t) * n);
   int16_t *u = NULL;
   int32_t *plain = NULL;
   rc = SK_MODEL_NO_MEMORY;
@@ -261,12 +261,12 @@ int sk_model_layer(const sk_layer_t *l, const int8_t *in, const int8_t *wt,
 
   /* 1x1 layers run as plain GEMM */
   if (l->op == SK_OP_1X1) {
-    plain = malloc(sizeof(int32_t) * n);
+    plain = (int32_t *)malloc(sizeof(int32_t) * n);
     if (plain == NULL) goto done;
     rc = sk_model_direct(l, in, wt, plain);
     for (long i = 0; i < n; i++) wide[i] = plain[i];
   } else {
-    u = malloc(sizeof(int16_t) * 16 * l->k * l->c);
+    u = (int16_t *)malloc(sizeof(int16_t) * 16 * l->k * l->c);
     if (u == NULL) goto done;
     for (int k = 0; k < l->k; k++)
       for (int c = 0; c < l->c; c++) {

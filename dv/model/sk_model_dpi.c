@@ -7,7 +7,8 @@
  * Pass fixed-size arrays: Verilator 5.052 does not take a dynamic array or
  * queue as the actual of an open array. Each array must hold at least its
  * tensor, which starts at the lowest index. Elements past the tensor are
- * ignored, and out_t keeps them. A short array returns SK_MODEL_BAD_SIZE.
+ * ignored, and Verilator returns those of out_t as zero. A short array
+ * returns SK_MODEL_BAD_SIZE.
  */
 #include <stdlib.h>
 
@@ -17,13 +18,22 @@
 /* Copy element by element, because the standard does not promise that
    open array elements are contiguous */
 static void *copy_in(const svOpenArrayHandle handle, long count) {
-  uint8_t *buffer = malloc(count > 0 ? count : 1);
+  uint8_t *buffer = (uint8_t *)malloc(count > 0 ? count : 1);
   if (buffer == NULL) return NULL;
   int low = svLow(handle, 1);
   for (long i = 0; i < count; i++)
     buffer[i] = *(const uint8_t *)svGetArrElemPtr1(handle, low + (int)i);
   return buffer;
 }
+
+/* Keep C linkage when Verilator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" int sk_model_layer_dpi(int op, int relu, int h, int w, int c, int k,
+                                  const svOpenArrayHandle in_t,
+                                  const svOpenArrayHandle wt,
+                                  const svOpenArrayHandle par,
+                                  const svOpenArrayHandle out_t);
+#endif
 
 int sk_model_layer_dpi(int op, int relu, int h, int w, int c, int k,
                        const svOpenArrayHandle in_t,
@@ -43,10 +53,10 @@ int sk_model_layer_dpi(int op, int relu, int h, int w, int c, int k,
     return SK_MODEL_BAD_SIZE;
 
   /* Run */
-  int8_t *in = copy_in(in_t, in_count);
-  int8_t *weights = copy_in(wt, sk_model_weight_bytes(&layer));
-  uint8_t *params = copy_in(par, 16L * k);
-  int8_t *out = malloc(out_count);
+  int8_t *in = (int8_t *)copy_in(in_t, in_count);
+  int8_t *weights = (int8_t *)copy_in(wt, sk_model_weight_bytes(&layer));
+  uint8_t *params = (uint8_t *)copy_in(par, 16L * k);
+  int8_t *out = (int8_t *)malloc(out_count);
   rc = SK_MODEL_NO_MEMORY;
   if (in != NULL && weights != NULL && params != NULL && out != NULL)
     rc = sk_model_layer(&layer, in, weights, params, out, NULL);

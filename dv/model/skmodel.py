@@ -79,8 +79,8 @@ def _address(array):
     return array.ctypes.data_as(ctypes.c_void_p)
 
 
-def _call(name, *args):
-    code = getattr(library(), name)(*args)
+def _call(name, layer, *arrays):
+    code = getattr(library(), name)(ctypes.byref(layer), *(_address(array) for array in arrays))
     if code != 0:
         raise ModelError(name, code)
 
@@ -152,15 +152,7 @@ def layer(op, relu, x, wt, par):
     shape = out_shape(op, *x.shape[:2], k)
     out = np.zeros(shape, dtype=np.int8)
     acc = np.zeros(shape, dtype=np.int32)
-    _call(
-        "sk_model_layer",
-        ctypes.byref(_layer(op, relu, x, k)),
-        _address(x),
-        _address(wt),
-        _address(par),
-        _address(out),
-        _address(acc),
-    )
+    _call("sk_model_layer", _layer(op, relu, x, k), x, wt, par, out, acc)
     return out, acc
 
 
@@ -169,7 +161,7 @@ def direct(op, x, wt, k):
     wt = np.ascontiguousarray(wt, dtype=np.int8)
     _check_weights(op, x, wt, k)
     acc = np.zeros(out_shape(op, *x.shape[:2], k), dtype=np.int32)
-    _call("sk_model_direct", ctypes.byref(_layer(op, 0, x, k)), _address(x), _address(wt), _address(acc))
+    _call("sk_model_direct", _layer(op, 0, x, k), x, wt, acc)
     return acc
 
 
@@ -179,9 +171,9 @@ def winograd_acc(op, x, u):
     u = np.ascontiguousarray(u, dtype=np.int16)
     k = u.shape[0]
     if u.size != k * x.shape[2] * 16:
-        raise ValueError(f"transformed weights of shape {u.shape} do not match {x.shape[2]} channels")
+        raise ValueError(f"transformed weights {u.shape} do not match {x.shape[2]} channels")
     acc = np.zeros(out_shape(op, *x.shape[:2], k), dtype=np.int64)
-    _call("sk_model_winograd_acc", ctypes.byref(_layer(op, 0, x, k)), _address(x), _address(u), _address(acc))
+    _call("sk_model_winograd_acc", _layer(op, 0, x, k), x, u, acc)
     return acc
 
 
@@ -192,7 +184,8 @@ def postproc(op, relu, h, w, acc, par):
     if acc.shape != out_shape(op, h, w, k):
         raise ValueError(f"accumulations of shape {acc.shape} do not match the layer")
     out = np.zeros(acc.shape, dtype=np.int8)
-    _call("sk_model_postproc", ctypes.byref(Layer(op, int(relu), h, w, 1, k)), _address(acc), _address(par), _address(out))
+    # The channel count does not enter post-processing
+    _call("sk_model_postproc", Layer(op, int(relu), h, w, 1, k), acc, par, out)
     return out
 
 

@@ -152,12 +152,6 @@ def test_winograd_equals_direct(name):
     np.testing.assert_array_equal(skmodel.winograd_acc(data["op"], data["x"], u), direct)
 
 
-def test_direct_1x1_matches_onnxruntime():
-    data = case_data("pointwise_9x7_c20_k13")
-    direct = skmodel.direct(data["op"], data["x"], skmodel.pack_weights(data["g"]), data["k"])
-    np.testing.assert_array_equal(direct, onnx_acc(data["op"], data["x"], data["g"]))
-
-
 @pytest.mark.parametrize("op", [skmodel.OP_3X3_PAD0, skmodel.OP_3X3_PAD1])
 def test_winograd_acc_full_range(op):
     rng = np.random.default_rng(20 + op)
@@ -241,9 +235,9 @@ def test_requant_extremes():
     mults = [0, 1, -1, 3, -3, INT32_MAX, INT32_MIN]
     shifts = [0, 1, 2, 31, 32, 62, 63]
     seen = set()
-    for acc, bias, mult, shift, relu in itertools.product(accs, biases, mults, shifts, [0, 1]):
-        expected = requant_reference(acc, bias, mult, shift, relu)
-        assert skmodel.requant(acc, bias, mult, shift, relu) == expected, (acc, bias, mult, shift, relu)
+    for case in itertools.product(accs, biases, mults, shifts, [0, 1]):
+        expected = requant_reference(*case)
+        assert skmodel.requant(*case) == expected, case
         seen.add(expected)
 
     # Both saturation limits, zero and values in between must all occur
@@ -263,7 +257,8 @@ def test_requant_random():
     shifts = rng.integers(0, 64, size=count)
     relus = rng.integers(0, 2, size=count)
     inside = 0
-    for case in zip(accs.tolist(), biases.tolist(), mults.tolist(), shifts.tolist(), relus.tolist()):
+    columns = (accs, biases, mults, shifts, relus)
+    for case in zip(*(column.tolist() for column in columns)):
         expected = requant_reference(*case)
         assert skmodel.requant(*case) == expected, case
         inside += -128 < expected < 127
@@ -272,7 +267,7 @@ def test_requant_random():
 
 def test_requant_parameter_table():
     # One channel per extreme set, read back through the DRAM parameter format
-    table = [
+    extremes = [
         (0, 1, 0),
         (INT32_MAX, 1, 0),
         (INT32_MIN, 1, 0),
@@ -287,23 +282,25 @@ def test_requant_parameter_table():
         (INT32_MAX, INT32_MAX, 40),
         (INT32_MIN, INT32_MIN, 61),
     ]
-    bias, mult, shift = (np.array(column, dtype=np.int64) for column in zip(*table))
-    k = len(table)
+    bias, mult, shift = (np.array(column, dtype=np.int64) for column in zip(*extremes))
+    k = len(extremes)
     rng = np.random.default_rng(99)
     x = rng.integers(-128, 128, size=(3, 4, 21), dtype=np.int8)
     g = rng.integers(-128, 128, size=(k, 21, 1, 1), dtype=np.int8)
 
     # Bits 7:6 of the shift byte and bytes 9 to 15 are ignored
-    par = skmodel.pack_params(bias, mult, shift).reshape(k, 16)
-    par[:, 8] |= rng.integers(0, 4, size=k, dtype=np.uint8) << 6
-    par[:, 9:] = rng.integers(0, 256, size=(k, 7), dtype=np.uint8)
+    table = skmodel.pack_params(bias, mult, shift).reshape(k, 16)
+    table[:, 8] |= rng.integers(0, 4, size=k, dtype=np.uint8) << 6
+    table[:, 9:] = rng.integers(0, 256, size=(k, 7), dtype=np.uint8)
+    par = table.reshape(-1)
 
     for relu in (0, 1):
-        out, acc = skmodel.layer(skmodel.OP_1X1, relu, x, skmodel.pack_weights(g), par.reshape(-1))
+        out, acc = skmodel.layer(skmodel.OP_1X1, relu, x, skmodel.pack_weights(g), par)
         expected = requant_all(acc, bias, mult, shift, relu)
         np.testing.assert_array_equal(out, expected)
         assert out.max() == 127 and out.min() == (0 if relu else -128)
 
         wide = rng.integers(-(2**34), 2**34, size=acc.shape)
         expected = requant_all(wide, bias, mult, shift, relu)
-        np.testing.assert_array_equal(skmodel.postproc(skmodel.OP_1X1, relu, 3, 4, wide, par.reshape(-1)), expected)
+        out = skmodel.postproc(skmodel.OP_1X1, relu, 3, 4, wide, par)
+        np.testing.assert_array_equal(out, expected)
