@@ -228,6 +228,13 @@ DATA1       31:0    Syndrome (checksum lane minus lane sum, or the failing RAM w
                     address for a RAM error)
 ==========  ======  ===============================================================
 
+A bus error (SLVERR or DECERR) is logged with source 24, kind 6, tile 0 and the
+burst address bits 31:0 as syndrome. A timeout is not logged. A RAM double
+error in a word that belongs to no single tile (activation, weight and
+parameter RAM) is logged with the first tile of its pass. This version has no
+retry, so the first uncorrected fault stops the job, and its source is set in
+SUSPECT.
+
 4 Descriptor ring
 =================
 

@@ -132,8 +132,32 @@ committed, a weight half when every pass of its k-group has committed, and an
 accumulator half when its pass has committed.
 
 In this version any detected fault that is not corrected stops the job with
-status FAULT. The commit point keeps the loop indices of its pass so that the
-retry of the architecture can restart it.
+status FAULT. Retry is specified below and is not built yet.
+
+3.1 Retry rules
+---------------
+
+Every pass in flight keeps its own record: its loop indices, its halves and a
+failure count. A failure is charged to the pass in whose stage it was found,
+and that pass's count clears only when the pass commits. The third failure of
+one pass stops the job and logs the source of that failure as suspect. This
+keeps the bound at two retries per pass whatever the other passes in flight do.
+
+The stage in which a fault is found decides the restart point:
+
+* V fill (input-transform check, activation double error). The V half is
+  refilled, after an in-place refetch of the failing tile's patch for that cb
+  where the activation word is bad.
+* Accumulate (lane relation, V parity, V, weight or accumulator double error).
+  The pass is abandoned and restarts from chunk 0 with its V refilled from the
+  activation half, which is held until the pass commits. A held V half is
+  never reused, because a later chunk can have replaced it and a bad V word
+  with good ECC would fail again on every rerun.
+* Drain (lane relation of a drained word, output-transform check, staging
+  double error). The drain is repeated from the held accumulator half.
+* Update count mismatch or accumulator double error in the drain. The pass is
+  rerun from refilled V, because repeating the drain reads the same short or
+  bad word again.
 
 4 Interfaces
 ============
@@ -235,7 +259,10 @@ read address, accepts and drops read data still arriving, and sends no
 ``af_done`` or ``wf_done`` for abandoned work. The write client is not affected.
 During a stop the sequencer sends write-out commands only for committed passes,
 and write bursts already started always finish with their data. A timeout
-abandons the write client too. ``dma_idle`` is high when no transaction is
+abandons the write client too. When a stop begins, the sequencer withdraws an
+``af_*`` or ``wf_*`` command that has not been taken (the DMA holds its ready
+low during a stop). A V fill or drain command already raised is held until it
+is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout. ``dma_idle`` is high when no transaction is
 outstanding and no client is busy. A SLVERR or
 DECERR on a data read or write gives one ``bus_err_valid`` pulse with the
 response code and the burst address. ``bus_timeout`` pulses when the timeout

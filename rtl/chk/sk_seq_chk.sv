@@ -1,0 +1,536 @@
+// ---------------------------------------------------------------------------
+// sk_seq_chk.sv : sequencer handshake and pass pipeline assertions
+// ---------------------------------------------------------------------------
+module sk_seq_chk (
+    clk,
+    rst,
+    job_valid,
+    job_ready,
+    job_abort,
+    done_valid,
+    done_status,
+    busy_pulse,
+    af_valid,
+    af_ready,
+    af_half,
+    af_iy0,
+    af_ix0,
+    af_rows,
+    af_cols,
+    af_done,
+    wf_valid,
+    wf_ready,
+    wf_half,
+    wf_kb0,
+    wf_nkb,
+    wf_done,
+    wo_valid,
+    wo_ready,
+    wo_stg_half,
+    wo_ntiles,
+    wo_tile_y,
+    wo_tile_x,
+    wo_kb0,
+    wo_nkb,
+    wo_read_done,
+    wo_retired,
+    dma_stop,
+    bus_err_valid,
+    vf_valid,
+    vf_ready,
+    vf_act_half,
+    vf_v_half,
+    vf_ntiles,
+    vf_reg_ty0,
+    vf_reg_tx0,
+    vf_tile_y,
+    vf_tile_x,
+    vf_cb0,
+    vf_ncb,
+    vf_done,
+    wt_rd_en,
+    wt_rd_row,
+    wx_valid,
+    wx_row,
+    vb_rd_en,
+    vb_rd_half,
+    vb_rd_addr,
+    cl_in_valid,
+    cl_in_slot,
+    cl_in_first,
+    cl_in_swap,
+    cl_in_last,
+    cl_in_acc_half,
+    dr_valid,
+    dr_ready,
+    dr_acc_half,
+    dr_stg_half,
+    dr_par_half,
+    dr_ntiles,
+    dr_kb0,
+    dr_nkb,
+    dr_cnt_expect,
+    dr_done,
+    sp_err_valid,
+    xf_err_valid,
+    cl_err_valid,
+    out_err_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
+  localparam integer LOG_PASSES = 32;  // passes remembered for order checks
+  localparam integer CNT_W = 32;
+
+  input logic clk;
+  input logic rst;
+  input logic job_valid;
+  input logic job_ready;
+  input logic job_abort;
+  input logic done_valid;
+  input logic [7:0] done_status;
+  input logic busy_pulse;
+  input logic af_valid;
+  input logic af_ready;
+  input logic af_half;
+  input logic [SK_COORD_W-1:0] af_iy0;
+  input logic [SK_COORD_W-1:0] af_ix0;
+  input logic [4:0] af_rows;
+  input logic [4:0] af_cols;
+  input logic af_done;
+  input logic wf_valid;
+  input logic wf_ready;
+  input logic wf_half;
+  input logic [SK_KB_W-1:0] wf_kb0;
+  input logic [SK_NKB_W-1:0] wf_nkb;
+  input logic wf_done;
+  input logic wo_valid;
+  input logic wo_ready;
+  input logic wo_stg_half;
+  input logic [3:0] wo_ntiles;
+  input logic [TILES_W-1:0] wo_tile_y;
+  input logic [TILES_W-1:0] wo_tile_x;
+  input logic [SK_KB_W-1:0] wo_kb0;
+  input logic [SK_NKB_W-1:0] wo_nkb;
+  input logic wo_read_done;
+  input logic wo_retired;
+  input logic dma_stop;
+  input logic bus_err_valid;
+  input logic vf_valid;
+  input logic vf_ready;
+  input logic vf_act_half;
+  input logic vf_v_half;
+  input logic [3:0] vf_ntiles;
+  input logic [SK_TILE_W-1:0] vf_reg_ty0;
+  input logic [SK_TILE_W-1:0] vf_reg_tx0;
+  input logic [TILES_W-1:0] vf_tile_y;
+  input logic [TILES_W-1:0] vf_tile_x;
+  input logic [SK_CB_W-1:0] vf_cb0;
+  input logic [3:0] vf_ncb;
+  input logic vf_done;
+  input logic wt_rd_en;
+  input logic [2:0] wt_rd_row;
+  input logic wx_valid;
+  input logic [2:0] wx_row;
+  input logic vb_rd_en;
+  input logic vb_rd_half;
+  input logic [SK_VB_AW-1:0] vb_rd_addr;
+  input logic cl_in_valid;
+  input logic [SK_SLOT_W-1:0] cl_in_slot;
+  input logic cl_in_first;
+  input logic cl_in_swap;
+  input logic cl_in_last;
+  input logic cl_in_acc_half;
+  input logic dr_valid;
+  input logic dr_ready;
+  input logic dr_acc_half;
+  input logic dr_stg_half;
+  input logic dr_par_half;
+  input logic [3:0] dr_ntiles;
+  input logic [SK_KB_W-1:0] dr_kb0;
+  input logic [SK_NKB_W-1:0] dr_nkb;
+  input logic [SK_CNT_W-1:0] dr_cnt_expect;
+  input logic dr_done;
+  input logic sp_err_valid;
+  input logic xf_err_valid;
+  input logic cl_err_valid;
+  input logic out_err_valid;
+
+  // =========================================================================
+  // Reference state
+  // =========================================================================
+  wire job_hs = job_valid && job_ready;
+  wire af_hs = af_valid && af_ready;
+  wire wf_hs = wf_valid && wf_ready;
+  wire vf_hs = vf_valid && vf_ready;
+  wire dr_hs = dr_valid && dr_ready;
+  wire wo_hs = wo_valid && wo_ready;
+  wire cause = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || bus_err_valid ||
+      job_abort;
+
+  logic job_active;
+  logic stopped;
+  logic [CNT_W-1:0] af_count;
+  logic [CNT_W-1:0] wf_count;
+  logic [CNT_W-1:0] vf_pass_count;
+  logic [CNT_W-1:0] dr_count;
+  logic [CNT_W-1:0] commit_count;
+  logic [CNT_W-1:0] wo_count;
+  logic [CNT_W-1:0] read_count;
+  logic [CNT_W-1:0] retire_count;
+  logic vf_busy;
+  logic vf_fill_half;
+  logic [1:0] v_filled;
+  logic [1:0] acc_held;
+  logic dr_busy;
+  logic dr_half;
+  logic [CNT_W-1:0] af_done_count;
+  logic [CNT_W-1:0] wf_done_count;
+  logic [3:0] v_ncb[2];
+  logic [3:0] v_ntiles[2];
+
+  // A drain that ends before any stop cause of its job commits its pass
+  wire commit = dr_done && !stopped && !cause;
+
+  // Drain and V fill fields of every pass, for the write-out compare
+  logic [3:0] pass_ntiles[LOG_PASSES];
+  logic [SK_KB_W-1:0] pass_kb0[LOG_PASSES];
+  logic [SK_NKB_W-1:0] pass_nkb[LOG_PASSES];
+  logic pass_stg_half[LOG_PASSES];
+  logic [TILES_W-1:0] pass_tile_y[LOG_PASSES];
+  logic [TILES_W-1:0] pass_tile_x[LOG_PASSES];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job_active    <= 1'b0;
+      stopped       <= 1'b0;
+      af_count      <= '0;
+      wf_count      <= '0;
+      vf_pass_count <= '0;
+      dr_count      <= '0;
+      commit_count  <= '0;
+      wo_count      <= '0;
+      read_count    <= '0;
+      retire_count  <= '0;
+      af_done_count <= '0;
+      wf_done_count <= '0;
+      vf_busy       <= 1'b0;
+      vf_fill_half  <= 1'b0;
+      v_filled      <= 2'b00;
+      acc_held      <= 2'b00;
+      dr_busy       <= 1'b0;
+      dr_half       <= 1'b0;
+    end else if (job_hs) begin
+      job_active    <= 1'b1;
+      stopped       <= 1'b0;
+      af_count      <= '0;
+      wf_count      <= '0;
+      vf_pass_count <= '0;
+      dr_count      <= '0;
+      commit_count  <= '0;
+      wo_count      <= '0;
+      read_count    <= '0;
+      retire_count  <= '0;
+      af_done_count <= '0;
+      wf_done_count <= '0;
+      v_filled      <= 2'b00;
+      acc_held      <= 2'b00;
+    end else begin
+      if (done_valid) job_active <= 1'b0;
+      if (job_active && cause) stopped <= 1'b1;
+      if (af_hs) af_count <= af_count + 1;
+      if (wf_hs) wf_count <= wf_count + 1;
+      if (af_done) af_done_count <= af_done_count + 1;
+      if (wf_done) wf_done_count <= wf_done_count + 1;
+      if (commit) commit_count <= commit_count + 1;
+      if (wo_hs) wo_count <= wo_count + 1;
+      if (wo_read_done) read_count <= read_count + 1;
+      if (wo_retired) retire_count <= retire_count + 1;
+
+      if (vf_hs) begin
+        vf_busy             <= 1'b1;
+        vf_fill_half        <= vf_v_half;
+        v_filled[vf_v_half] <= 1'b0;
+        v_ncb[vf_v_half]    <= vf_ncb;
+        v_ntiles[vf_v_half] <= vf_ntiles;
+        if (vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
+      end else if (vf_done) begin
+        vf_busy                <= 1'b0;
+        v_filled[vf_fill_half] <= 1'b1;
+      end
+
+      if (dr_hs) begin
+        dr_busy  <= 1'b1;
+        dr_half  <= dr_acc_half;
+        dr_count <= dr_count + 1;
+      end else if (dr_done) begin
+        dr_busy <= 1'b0;
+      end
+
+      if (cl_in_valid && cl_in_last) acc_held[cl_in_acc_half] <= 1'b1;
+      if (commit) acc_held[dr_half] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vf_hs && vf_cb0 == '0) begin
+      pass_tile_y[vf_pass_count%LOG_PASSES] <= vf_tile_y;
+      pass_tile_x[vf_pass_count%LOG_PASSES] <= vf_tile_x;
+    end
+    if (dr_hs) begin
+      pass_ntiles[dr_count%LOG_PASSES]   <= dr_ntiles;
+      pass_kb0[dr_count%LOG_PASSES]      <= dr_kb0;
+      pass_nkb[dr_count%LOG_PASSES]      <= dr_nkb;
+      pass_stg_half[dr_count%LOG_PASSES] <= dr_stg_half;
+    end
+  end
+
+  // =========================================================================
+  // Job handshake
+  // =========================================================================
+  a_job_ready_idle :
+  assert property (@(posedge clk) disable iff (rst) job_ready |-> !job_active && !dma_stop);
+
+  a_done_in_job :
+  assert property (@(posedge clk) disable iff (rst) done_valid |-> job_active);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) done_valid |=> !done_valid);
+
+  // =========================================================================
+  // Command handshakes
+  // =========================================================================
+  // Fill commands are withdrawn when a stop begins; the other commands wait
+  // to be taken, except a write-out at a timeout.
+  a_af_hold :
+  assert property (@(posedge clk) disable iff (rst) af_valid && !af_ready |=> af_valid || dma_stop);
+
+  a_af_stable :
+  assert property (@(posedge clk) disable iff (rst) af_valid && !af_ready |=> !af_valid || $stable(
+      {af_half, af_iy0, af_ix0, af_rows, af_cols}
+  ));
+
+  a_wf_hold :
+  assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> wf_valid || dma_stop);
+
+  a_wf_stable :
+  assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> !wf_valid || $stable(
+      {wf_half, wf_kb0, wf_nkb}
+  ));
+
+  a_vf_hold :
+  assert property (@(posedge clk) disable iff (rst) vf_valid && !vf_ready |=> vf_valid && $stable(
+      {vf_act_half, vf_v_half, vf_ntiles, vf_reg_ty0, vf_reg_tx0, vf_tile_y, vf_tile_x, vf_cb0, vf_ncb}
+  ));
+
+  a_dr_hold :
+  assert property (@(posedge clk) disable iff (rst) dr_valid && !dr_ready |=> dr_valid && $stable(
+      {dr_acc_half, dr_stg_half, dr_par_half, dr_ntiles, dr_kb0, dr_nkb, dr_cnt_expect}
+  ));
+
+  a_wo_hold :
+  assert property (@(posedge clk) disable iff (rst) wo_valid && !wo_ready |=> (wo_valid && $stable(
+      {wo_stg_half, wo_ntiles, wo_tile_y, wo_tile_x, wo_kb0, wo_nkb}
+  )) || (done_valid && done_status == SK_RES_TIMEOUT));
+
+  a_af_alternate :
+  assert property (@(posedge clk) disable iff (rst) af_hs |-> af_half == af_count[0]);
+
+  a_wf_alternate :
+  assert property (@(posedge clk) disable iff (rst) wf_hs |-> wf_half == wf_count[0]);
+
+  a_af_done :
+  assert property (@(posedge clk) disable iff (rst) af_done |-> af_done_count < af_count);
+
+  a_wf_done :
+  assert property (@(posedge clk) disable iff (rst) wf_done |-> wf_done_count < wf_count);
+
+  a_vf_one :
+  assert property (@(posedge clk) disable iff (rst) vf_hs |-> !vf_busy);
+
+  a_dr_one :
+  assert property (@(posedge clk) disable iff (rst) dr_hs |-> !dr_busy);
+
+  // =========================================================================
+  // Stop
+  // =========================================================================
+  a_stop_no_new :
+  assert property (@(posedge clk) disable iff (rst) dma_stop |-> !af_valid && !wf_valid && !$rose(
+      vf_valid
+  ) && !$rose(
+      dr_valid
+  ) && !wt_rd_en);
+
+  // =========================================================================
+  // Pass pipeline
+  // =========================================================================
+  // No V fill into a half the accumulate still reads, and no read of a half
+  // before its fill has ended
+  a_v_fill_excl :
+  assert property (@(posedge clk) disable iff (rst)
+    vb_rd_en |-> !(vf_busy && vb_rd_half == vf_fill_half) && v_filled[vb_rd_half]);
+
+  a_v_addr :
+  assert property (@(posedge clk) disable iff (rst)
+    vb_rd_en |-> {1'b0, vb_rd_addr[5:3]} < v_ncb[vb_rd_half] &&
+      {1'b0, vb_rd_addr[2:0]} < v_ntiles[vb_rd_half]);
+
+  // No accumulate into a half whose pass has not committed
+  a_acc_committed :
+  assert property (@(posedge clk) disable iff (rst) cl_in_valid |-> !acc_held[cl_in_acc_half]);
+
+  a_dr_halves :
+  assert property (@(posedge clk) disable iff (rst) dr_valid |-> dr_acc_half == dr_stg_half);
+
+  // Write-out in pass order, of committed passes, with each pass's own fields
+  a_wo_committed :
+  assert property (@(posedge clk) disable iff (rst) wo_valid |-> wo_count < commit_count);
+
+  a_wo_order :
+  assert property (@(posedge clk) disable iff (rst)
+    wo_valid |->
+      wo_ntiles == pass_ntiles[wo_count%LOG_PASSES] &&
+      wo_kb0 == pass_kb0[wo_count%LOG_PASSES] &&
+      wo_nkb == pass_nkb[wo_count%LOG_PASSES] &&
+      wo_stg_half == pass_stg_half[wo_count%LOG_PASSES] &&
+      wo_tile_y == pass_tile_y[wo_count%LOG_PASSES] &&
+      wo_tile_x == pass_tile_x[wo_count%LOG_PASSES]);
+
+  a_wo_read_done :
+  assert property (@(posedge clk) disable iff (rst) wo_read_done |-> read_count < wo_count);
+
+  a_wo_retired :
+  assert property (@(posedge clk) disable iff (rst) wo_retired |-> retire_count < read_count);
+
+  // Every pass retired before the job ends; every pass committed for OK
+  a_done_retired :
+  assert property (@(posedge clk) disable iff (rst)
+    done_valid && done_status != SK_RES_TIMEOUT |->
+      retire_count == wo_count && wo_count == commit_count);
+
+  a_done_ok :
+  assert property (@(posedge clk) disable iff (rst)
+    done_valid && done_status == SK_RES_OK |->
+      commit_count == dr_count && dr_count == vf_pass_count && !stopped &&
+      af_done_count == af_count && wf_done_count == wf_count);
+
+  // =========================================================================
+  // Accumulate issue timing
+  // =========================================================================
+  a_wx_after_rd :
+  assert property (@(posedge clk) disable iff (rst)
+    wt_rd_en |-> ##SK_SPAD_RD_LAT wx_valid && wx_row == $past(
+      wt_rd_row, SK_SPAD_RD_LAT
+  ));
+
+  a_wx_cause :
+  assert property (@(posedge clk) disable iff (rst) wx_valid |-> $past(wt_rd_en, SK_SPAD_RD_LAT));
+
+  a_cl_after_vb :
+  assert property (@(posedge clk) disable iff (rst)
+    vb_rd_en |-> ##SK_SPAD_RD_LAT cl_in_valid &&
+      cl_in_slot == $past(
+      vb_rd_addr[SK_SLOT_W-1:0], SK_SPAD_RD_LAT
+  ));
+
+  a_cl_cause :
+  assert property (@(posedge clk) disable iff (rst) cl_in_valid |-> $past(
+      vb_rd_en, SK_SPAD_RD_LAT
+  ));
+
+  // Row r of block n + 1 meets slot r of block n at the cluster input
+  a_row_meets_slot :
+  assert property (@(posedge clk) disable iff (rst)
+    wx_valid |-> ##SK_WX_LAT (!cl_in_valid || cl_in_slot == $past(
+      wx_row, SK_WX_LAT
+  )));
+
+  a_swap_slot :
+  assert property (@(posedge clk) disable iff (rst) cl_in_swap |-> cl_in_valid && cl_in_slot == '0);
+
+  a_tags_valid :
+  assert property (@(posedge clk) disable iff (rst) cl_in_first || cl_in_last |-> cl_in_valid);
+
+  a_busy_pulse :
+  assert property (@(posedge clk) disable iff (rst) busy_pulse == cl_in_valid);
+
+endmodule
+
+bind sk_seq sk_seq_chk u_seq_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .job_valid     (job_valid),
+    .job_ready     (job_ready),
+    .job_abort     (job_abort),
+    .done_valid    (done_valid),
+    .done_status   (done_status),
+    .busy_pulse    (busy_pulse),
+    .af_valid      (af_valid),
+    .af_ready      (af_ready),
+    .af_half       (af_half),
+    .af_iy0        (af_iy0),
+    .af_ix0        (af_ix0),
+    .af_rows       (af_rows),
+    .af_cols       (af_cols),
+    .af_done       (af_done),
+    .wf_valid      (wf_valid),
+    .wf_ready      (wf_ready),
+    .wf_half       (wf_half),
+    .wf_kb0        (wf_kb0),
+    .wf_nkb        (wf_nkb),
+    .wf_done       (wf_done),
+    .wo_valid      (wo_valid),
+    .wo_ready      (wo_ready),
+    .wo_stg_half   (wo_stg_half),
+    .wo_ntiles     (wo_ntiles),
+    .wo_tile_y     (wo_tile_y),
+    .wo_tile_x     (wo_tile_x),
+    .wo_kb0        (wo_kb0),
+    .wo_nkb        (wo_nkb),
+    .wo_read_done  (wo_read_done),
+    .wo_retired    (wo_retired),
+    .dma_stop      (dma_stop),
+    .bus_err_valid (bus_err_valid),
+    .vf_valid      (vf_valid),
+    .vf_ready      (vf_ready),
+    .vf_act_half   (vf_act_half),
+    .vf_v_half     (vf_v_half),
+    .vf_ntiles     (vf_ntiles),
+    .vf_reg_ty0    (vf_reg_ty0),
+    .vf_reg_tx0    (vf_reg_tx0),
+    .vf_tile_y     (vf_tile_y),
+    .vf_tile_x     (vf_tile_x),
+    .vf_cb0        (vf_cb0),
+    .vf_ncb        (vf_ncb),
+    .vf_done       (vf_done),
+    .wt_rd_en      (wt_rd_en),
+    .wt_rd_row     (wt_rd_row[2:0]),
+    .wx_valid      (wx_valid),
+    .wx_row        (wx_row),
+    .vb_rd_en      (vb_rd_en),
+    .vb_rd_half    (vb_rd_half),
+    .vb_rd_addr    (vb_rd_addr),
+    .cl_in_valid   (cl_in_valid),
+    .cl_in_slot    (cl_in_slot),
+    .cl_in_first   (cl_in_first),
+    .cl_in_swap    (cl_in_swap),
+    .cl_in_last    (cl_in_last),
+    .cl_in_acc_half(cl_in_acc_half),
+    .dr_valid      (dr_valid),
+    .dr_ready      (dr_ready),
+    .dr_acc_half   (dr_acc_half),
+    .dr_stg_half   (dr_stg_half),
+    .dr_par_half   (dr_par_half),
+    .dr_ntiles     (dr_ntiles),
+    .dr_kb0        (dr_kb0),
+    .dr_nkb        (dr_nkb),
+    .dr_cnt_expect (dr_cnt_expect),
+    .dr_done       (dr_done),
+    .sp_err_valid  (sp_err_valid),
+    .xf_err_valid  (xf_err_valid),
+    .cl_err_valid  (cl_err_valid),
+    .out_err_valid (out_err_valid)
+);

@@ -1,0 +1,1121 @@
+// ---------------------------------------------------------------------------
+// sk_seq.v : layer sequencer, pass pipeline and job control
+// ---------------------------------------------------------------------------
+module sk_seq (
+    clk,
+    rst,
+    job_valid,
+    job_ready,
+    job_desc,
+    job_abort,
+    done_valid,
+    done_status,
+    done_err_addr,
+    done_suspect_valid,
+    done_suspect_src,
+    log_valid,
+    log_tile_y,
+    log_tile_x,
+    log_src,
+    log_kind,
+    log_syndrome,
+    busy_pulse,
+    cfg_pad,
+    cfg_relu,
+    cfg_h,
+    cfg_w,
+    cfg_ho,
+    cfg_wo,
+    cfg_c,
+    cfg_k,
+    cfg_cb,
+    cfg_kb,
+    cfg_nkb,
+    cfg_shape,
+    cfg_bank_cols,
+    cfg_in_addr,
+    cfg_out_addr,
+    cfg_wt_addr,
+    cfg_par_addr,
+    cfg_in_ps,
+    cfg_in_rs,
+    cfg_out_ps,
+    cfg_out_rs,
+    af_valid,
+    af_ready,
+    af_half,
+    af_iy0,
+    af_ix0,
+    af_rows,
+    af_cols,
+    af_done,
+    wf_valid,
+    wf_ready,
+    wf_half,
+    wf_kb0,
+    wf_nkb,
+    wf_done,
+    wo_valid,
+    wo_ready,
+    wo_stg_half,
+    wo_ntiles,
+    wo_tile_y,
+    wo_tile_x,
+    wo_kb0,
+    wo_nkb,
+    wo_read_done,
+    wo_retired,
+    dma_stop,
+    dma_idle,
+    bus_err_valid,
+    bus_err_resp,
+    bus_err_addr,
+    bus_timeout,
+    vf_valid,
+    vf_ready,
+    vf_act_half,
+    vf_v_half,
+    vf_ntiles,
+    vf_reg_ty0,
+    vf_reg_tx0,
+    vf_tile_y,
+    vf_tile_x,
+    vf_cb0,
+    vf_ncb,
+    vf_done,
+    wt_rd_en,
+    wt_rd_half,
+    wt_rd_row,
+    wx_valid,
+    wx_row,
+    vb_rd_en,
+    vb_rd_half,
+    vb_rd_addr,
+    cl_in_valid,
+    cl_in_slot,
+    cl_in_kb,
+    cl_in_first,
+    cl_in_swap,
+    cl_in_last,
+    cl_in_acc_half,
+    cl_pass_done,
+    dr_valid,
+    dr_ready,
+    dr_acc_half,
+    dr_stg_half,
+    dr_par_half,
+    dr_ntiles,
+    dr_kb0,
+    dr_nkb,
+    dr_cnt_expect,
+    dr_done,
+    sp_err_valid,
+    sp_err_src,
+    sp_err_half,
+    sp_err_addr,
+    xf_err_valid,
+    xf_err_src,
+    xf_err_kind,
+    xf_err_slot,
+    xf_err_syndrome,
+    cl_err_valid,
+    cl_err_src,
+    cl_err_kind,
+    cl_err_slot,
+    cl_err_syndrome,
+    out_err_valid,
+    out_err_src,
+    out_err_kind,
+    out_err_slot,
+    out_err_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer RING_AW = 4;
+  localparam integer RING_DEPTH = 1 << RING_AW;
+  localparam integer PTR_W = RING_AW + 1;
+  localparam integer SEQ_W = 2;
+  localparam integer LOC_W = 3;
+  localparam integer SIDE_W = 4;
+  localparam integer RCNT_W = 2 * SK_TILE_W;
+  localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
+
+  // The cluster reports the lane check of an item up to this many cycles
+  // after the cl_pass_done of its pass, so faults are charged to passes by
+  // a pass-done count delayed as much.
+  localparam integer CL_ERR_LAG = 5;
+
+  // A pass cut short by a stop never sends cl_pass_done. The stop waits this
+  // long after the last item instead, which bounds the cluster pipeline.
+  localparam integer QUIET_CYCLES = 64;
+  localparam integer QUIET_W = 7;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DERIVE = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_STOP = 3'd3;
+  localparam [2:0] ST_FLUSH = 3'd4;
+
+  input wire clk;
+  input wire rst;
+  input wire job_valid;
+  output wire job_ready;
+  input wire [SK_DESC_W-1:0] job_desc;
+  input wire job_abort;
+  output wire done_valid;
+  output wire [7:0] done_status;
+  output wire [SK_ADDR_W-1:0] done_err_addr;
+  output wire done_suspect_valid;
+  output wire [SK_SRC_W-1:0] done_suspect_src;
+  output wire log_valid;
+  output wire [SK_TILE_W-1:0] log_tile_y;
+  output wire [SK_TILE_W-1:0] log_tile_x;
+  output wire [SK_SRC_W-1:0] log_src;
+  output wire [SK_KIND_W-1:0] log_kind;
+  output wire [31:0] log_syndrome;
+  output wire busy_pulse;
+  output wire cfg_pad;
+  output wire cfg_relu;
+  output wire [SK_DIM_W-1:0] cfg_h;
+  output wire [SK_DIM_W-1:0] cfg_w;
+  output wire [SK_DIM_W-1:0] cfg_ho;
+  output wire [SK_DIM_W-1:0] cfg_wo;
+  output wire [SK_CH_W-1:0] cfg_c;
+  output wire [SK_K_W-1:0] cfg_k;
+  output wire [SK_CB_W-1:0] cfg_cb;
+  output wire [SK_KB_W-1:0] cfg_kb;
+  output wire [SK_NKB_W-1:0] cfg_nkb;
+  output wire [SK_SHAPE_W-1:0] cfg_shape;
+  output wire [2:0] cfg_bank_cols;
+  output wire [SK_ADDR_W-1:0] cfg_in_addr;
+  output wire [SK_ADDR_W-1:0] cfg_out_addr;
+  output wire [SK_ADDR_W-1:0] cfg_wt_addr;
+  output wire [SK_ADDR_W-1:0] cfg_par_addr;
+  output wire [SK_STRIDE_W-1:0] cfg_in_ps;
+  output wire [SK_STRIDE_W-1:0] cfg_in_rs;
+  output wire [SK_STRIDE_W-1:0] cfg_out_ps;
+  output wire [SK_STRIDE_W-1:0] cfg_out_rs;
+  output wire af_valid;
+  input wire af_ready;
+  output wire af_half;
+  output wire [SK_COORD_W-1:0] af_iy0;
+  output wire [SK_COORD_W-1:0] af_ix0;
+  output wire [4:0] af_rows;
+  output wire [4:0] af_cols;
+  input wire af_done;
+  output wire wf_valid;
+  input wire wf_ready;
+  output wire wf_half;
+  output wire [SK_KB_W-1:0] wf_kb0;
+  output wire [SK_NKB_W-1:0] wf_nkb;
+  input wire wf_done;
+  output wire wo_valid;
+  input wire wo_ready;
+  output wire wo_stg_half;
+  output wire [3:0] wo_ntiles;
+  output wire [TILES_W-1:0] wo_tile_y;
+  output wire [TILES_W-1:0] wo_tile_x;
+  output wire [SK_KB_W-1:0] wo_kb0;
+  output wire [SK_NKB_W-1:0] wo_nkb;
+  input wire wo_read_done;
+  input wire wo_retired;
+  output wire dma_stop;
+  input wire dma_idle;
+  input wire bus_err_valid;
+  input wire [1:0] bus_err_resp;
+  input wire [SK_ADDR_W-1:0] bus_err_addr;
+  input wire bus_timeout;
+  output wire vf_valid;
+  input wire vf_ready;
+  output wire vf_act_half;
+  output wire vf_v_half;
+  output wire [3:0] vf_ntiles;
+  output wire [SK_TILE_W-1:0] vf_reg_ty0;
+  output wire [SK_TILE_W-1:0] vf_reg_tx0;
+  output wire [TILES_W-1:0] vf_tile_y;
+  output wire [TILES_W-1:0] vf_tile_x;
+  output wire [SK_CB_W-1:0] vf_cb0;
+  output wire [3:0] vf_ncb;
+  input wire vf_done;
+  output wire wt_rd_en;
+  output wire wt_rd_half;
+  output wire [SK_WT_AW-1:0] wt_rd_row;
+  output wire wx_valid;
+  output wire [2:0] wx_row;
+  output wire vb_rd_en;
+  output wire vb_rd_half;
+  output wire [SK_VB_AW-1:0] vb_rd_addr;
+  output wire cl_in_valid;
+  output wire [SK_SLOT_W-1:0] cl_in_slot;
+  output wire [2:0] cl_in_kb;
+  output wire cl_in_first;
+  output wire cl_in_swap;
+  output wire cl_in_last;
+  output wire cl_in_acc_half;
+  input wire cl_pass_done;
+  output wire dr_valid;
+  input wire dr_ready;
+  output wire dr_acc_half;
+  output wire dr_stg_half;
+  output wire dr_par_half;
+  output wire [3:0] dr_ntiles;
+  output wire [SK_KB_W-1:0] dr_kb0;
+  output wire [SK_NKB_W-1:0] dr_nkb;
+  output wire [SK_CNT_W-1:0] dr_cnt_expect;
+  input wire dr_done;
+  input wire sp_err_valid;
+  input wire [SK_SRC_W-1:0] sp_err_src;
+  input wire sp_err_half;
+  input wire [31:0] sp_err_addr;
+  input wire xf_err_valid;
+  input wire [SK_SRC_W-1:0] xf_err_src;
+  input wire [SK_KIND_W-1:0] xf_err_kind;
+  input wire [SK_SLOT_W-1:0] xf_err_slot;
+  input wire [31:0] xf_err_syndrome;
+  input wire cl_err_valid;
+  input wire [SK_SRC_W-1:0] cl_err_src;
+  input wire [SK_KIND_W-1:0] cl_err_kind;
+  input wire [SK_SLOT_W-1:0] cl_err_slot;
+  input wire [31:0] cl_err_syndrome;
+  input wire out_err_valid;
+  input wire [SK_SRC_W-1:0] out_err_src;
+  input wire [SK_KIND_W-1:0] out_err_kind;
+  input wire [SK_SLOT_W-1:0] out_err_slot;
+  input wire [31:0] out_err_syndrome;
+
+  integer n;
+  genvar g;
+
+  // =========================================================================
+  // Job control
+  // =========================================================================
+  reg  [          2:0] state_reg;
+  reg  [          2:0] state_next;
+  reg                  job_ready_reg;
+  reg                  dma_stop_reg;
+  reg                  done_valid_reg;
+  reg  [          7:0] done_status_reg;
+  reg  [SK_ADDR_W-1:0] done_err_addr_reg;
+  reg                  done_suspect_valid_reg;
+  reg  [ SK_SRC_W-1:0] done_suspect_src_reg;
+  reg  [          7:0] stop_status_reg;
+  reg  [SK_ADDR_W-1:0] stop_err_addr_reg;
+  reg                  stop_suspect_valid_reg;
+  reg  [ SK_SRC_W-1:0] stop_suspect_src_reg;
+
+  wire                 cfg_ready;
+  wire                 walk_done;
+  wire                 issue_busy;
+  wire                 log_pending;
+  wire [    PTR_W-1:0] walk_ptr;
+  wire [    PTR_W-1:0] commit_ptr;
+  wire [    PTR_W-1:0] retire_ptr;
+  wire                 vf_busy;
+  wire                 dr_busy;
+  wire                 quiet;
+  wire                 regions_done;
+
+  wire                 job_accept = job_valid & job_ready_reg;
+  wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN);
+  wire                 fault_now = sp_err_valid | xf_err_valid | cl_err_valid | out_err_valid;
+  wire                 trigger = running & (fault_now | bus_err_valid | job_abort);
+  wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
+
+  wire                 units_done = ~vf_busy & ~dr_busy & dma_idle & ~log_pending;
+  wire                 units_idle = units_done & quiet;
+  wire                 all_retired = walk_done & regions_done & (retire_ptr == walk_ptr);
+  wire                 committed_retired = (retire_ptr == commit_ptr);
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (job_accept) state_next = ST_DERIVE;
+      end
+      ST_DERIVE: begin
+        if (timeout) state_next = ST_FLUSH;
+        else if (trigger) state_next = ST_STOP;
+        else if (cfg_ready) state_next = ST_RUN;
+      end
+      ST_RUN: begin
+        if (timeout) state_next = ST_FLUSH;
+        else if (trigger) state_next = ST_STOP;
+        else if (all_retired & units_done) state_next = ST_IDLE;
+      end
+      ST_STOP: begin
+        if (timeout) state_next = ST_FLUSH;
+        else if (committed_retired & units_idle) state_next = ST_IDLE;
+      end
+      ST_FLUSH: begin
+        if (units_idle) state_next = ST_IDLE;
+      end
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  // New commands only while running in this cycle and the next. The first
+  // cycle of a job is left out because the walks are still restarting. A
+  // stop withdraws fill commands, since the DMA abandons its read clients,
+  // and lets a waiting V fill or drain command be taken and finished. A
+  // timeout withdraws a waiting write-out as well.
+  wire job_start = (state_reg == ST_DERIVE) & (state_next == ST_RUN);
+  wire go = (state_reg == ST_RUN) & (state_next == ST_RUN);
+  wire write_go = ((state_reg == ST_RUN) | (state_reg == ST_STOP)) &
+      ((state_next == ST_RUN) | (state_next == ST_STOP));
+  wire flush_next = (state_next == ST_FLUSH);
+  wire end_ok = (state_reg == ST_RUN) & (state_next == ST_IDLE);
+  wire end_stop = (state_reg == ST_STOP) & (state_next == ST_IDLE);
+  wire end_timeout = timeout;
+
+  // First stop cause, by priority within one cycle
+  reg [7:0] cause_status;
+  reg [SK_SRC_W-1:0] cause_src;
+
+  always @(*) begin
+    cause_status = SK_RES_ABORTED;
+    if (bus_err_valid) begin
+      cause_status = (bus_err_resp == 2'b11) ? SK_RES_DECERR : SK_RES_SLVERR;
+    end else if (fault_now) begin
+      cause_status = SK_RES_FAULT;
+    end
+  end
+
+  always @(*) begin
+    if (sp_err_valid) cause_src = sp_err_src;
+    else if (xf_err_valid) cause_src = xf_err_src;
+    else if (cl_err_valid) cause_src = cl_err_src;
+    else cause_src = out_err_src;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg              <= ST_IDLE;
+      job_ready_reg          <= 1'b0;
+      dma_stop_reg           <= 1'b0;
+      done_valid_reg         <= 1'b0;
+      done_status_reg        <= SK_RES_OK;
+      done_err_addr_reg      <= {SK_ADDR_W{1'b0}};
+      done_suspect_valid_reg <= 1'b0;
+      done_suspect_src_reg   <= {SK_SRC_W{1'b0}};
+      stop_status_reg        <= SK_RES_OK;
+      stop_err_addr_reg      <= {SK_ADDR_W{1'b0}};
+      stop_suspect_valid_reg <= 1'b0;
+      stop_suspect_src_reg   <= {SK_SRC_W{1'b0}};
+    end else begin
+      state_reg      <= state_next;
+      job_ready_reg  <= (state_reg == ST_IDLE) & (state_next == ST_IDLE);
+      dma_stop_reg   <= (state_next == ST_STOP) | (state_next == ST_FLUSH);
+      done_valid_reg <= end_ok | end_stop | end_timeout;
+
+      if (trigger & ~timeout) begin
+        stop_status_reg        <= cause_status;
+        stop_err_addr_reg      <= bus_err_valid ? bus_err_addr : {SK_ADDR_W{1'b0}};
+        stop_suspect_valid_reg <= ~bus_err_valid & fault_now;
+        stop_suspect_src_reg   <= cause_src;
+      end
+
+      if (end_timeout) begin
+        done_status_reg        <= SK_RES_TIMEOUT;
+        done_err_addr_reg      <= {SK_ADDR_W{1'b0}};
+        done_suspect_valid_reg <= 1'b0;
+      end else if (end_stop) begin
+        done_status_reg        <= stop_status_reg;
+        done_err_addr_reg      <= stop_err_addr_reg;
+        done_suspect_valid_reg <= stop_suspect_valid_reg;
+        done_suspect_src_reg   <= stop_suspect_src_reg;
+      end else if (end_ok) begin
+        done_status_reg        <= SK_RES_OK;
+        done_err_addr_reg      <= {SK_ADDR_W{1'b0}};
+        done_suspect_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign job_ready          = job_ready_reg;
+  assign dma_stop           = dma_stop_reg;
+  assign done_valid         = done_valid_reg;
+  assign done_status        = done_status_reg;
+  assign done_err_addr      = done_err_addr_reg;
+  assign done_suspect_valid = done_suspect_valid_reg;
+  assign done_suspect_src   = done_suspect_src_reg;
+
+  // =========================================================================
+  // Configuration
+  // =========================================================================
+  wire [SK_TILE_W-1:0] tiles_y;
+  wire [SK_TILE_W-1:0] tiles_x;
+  wire [SK_TILE_W-1:0] regions_y;
+  wire [SK_TILE_W-1:0] regions_x;
+  wire [   RCNT_W-1:0] region_count;
+  wire [          1:0] side_w_log;
+  wire [          1:0] side_h_log;
+  wire                 one_kgroup;
+
+  sk_seq_cfg u_cfg (
+      .clk          (clk),
+      .rst          (rst),
+      .load         (job_accept),
+      .desc         (job_desc),
+      .ready        (cfg_ready),
+      .cfg_pad      (cfg_pad),
+      .cfg_relu     (cfg_relu),
+      .cfg_h        (cfg_h),
+      .cfg_w        (cfg_w),
+      .cfg_ho       (cfg_ho),
+      .cfg_wo       (cfg_wo),
+      .cfg_c        (cfg_c),
+      .cfg_k        (cfg_k),
+      .cfg_cb       (cfg_cb),
+      .cfg_kb       (cfg_kb),
+      .cfg_nkb      (cfg_nkb),
+      .cfg_shape    (cfg_shape),
+      .cfg_bank_cols(cfg_bank_cols),
+      .cfg_in_addr  (cfg_in_addr),
+      .cfg_out_addr (cfg_out_addr),
+      .cfg_wt_addr  (cfg_wt_addr),
+      .cfg_par_addr (cfg_par_addr),
+      .cfg_in_ps    (cfg_in_ps),
+      .cfg_in_rs    (cfg_in_rs),
+      .cfg_out_ps   (cfg_out_ps),
+      .cfg_out_rs   (cfg_out_rs),
+      .tiles_y      (tiles_y),
+      .tiles_x      (tiles_x),
+      .regions_y    (regions_y),
+      .regions_x    (regions_x),
+      .region_count (region_count),
+      .side_w_log   (side_w_log),
+      .side_h_log   (side_h_log),
+      .one_kgroup   (one_kgroup)
+  );
+
+  // =========================================================================
+  // Pass walk and pass records
+  // =========================================================================
+  wire                      push_valid;
+  wire                      push_ready;
+  wire [     SK_TILE_W-1:0] push_ty0;
+  wire [     SK_TILE_W-1:0] push_tx0;
+  wire [               3:0] push_ntiles;
+  wire [SK_SLOTS*LOC_W-1:0] push_ly;
+  wire [SK_SLOTS*LOC_W-1:0] push_lx;
+  wire [       SK_KB_W-1:0] push_kb0;
+  wire [      SK_NKB_W-1:0] push_nkb;
+  wire [         SEQ_W-1:0] push_act_seq;
+  wire [         SEQ_W-1:0] push_wt_seq;
+  wire                      push_wt_last;
+  wire                      push_act_last;
+
+  sk_seq_walk u_walk (
+      .clk          (clk),
+      .rst          (rst),
+      .start        (job_start),
+      .halt         (~go),
+      .cfg_kb       (cfg_kb),
+      .cfg_nkb      (cfg_nkb),
+      .tiles_y      (tiles_y),
+      .tiles_x      (tiles_x),
+      .regions_y    (regions_y),
+      .regions_x    (regions_x),
+      .region_count (region_count),
+      .side_w_log   (side_w_log),
+      .side_h_log   (side_h_log),
+      .one_kgroup   (one_kgroup),
+      .push_valid   (push_valid),
+      .push_ready   (push_ready),
+      .push_ty0     (push_ty0),
+      .push_tx0     (push_tx0),
+      .push_ntiles  (push_ntiles),
+      .push_ly      (push_ly),
+      .push_lx      (push_lx),
+      .push_kb0     (push_kb0),
+      .push_nkb     (push_nkb),
+      .push_act_seq (push_act_seq),
+      .push_wt_seq  (push_wt_seq),
+      .push_wt_last (push_wt_last),
+      .push_act_last(push_act_last),
+      .done         (walk_done)
+  );
+
+  // Every pass from the walk to its retirement has a record
+  reg  [     SK_TILE_W-1:0] ring_ty0                                  [0:RING_DEPTH-1];
+  reg  [     SK_TILE_W-1:0] ring_tx0                                  [0:RING_DEPTH-1];
+  reg  [               3:0] ring_ntiles                               [0:RING_DEPTH-1];
+  reg  [SK_SLOTS*LOC_W-1:0] ring_ly                                   [0:RING_DEPTH-1];
+  reg  [SK_SLOTS*LOC_W-1:0] ring_lx                                   [0:RING_DEPTH-1];
+  reg  [       SK_KB_W-1:0] ring_kb0                                  [0:RING_DEPTH-1];
+  reg  [      SK_NKB_W-1:0] ring_nkb                                  [0:RING_DEPTH-1];
+  reg  [         SEQ_W-1:0] ring_act_seq                              [0:RING_DEPTH-1];
+  reg  [         SEQ_W-1:0] ring_wt_seq                               [0:RING_DEPTH-1];
+  reg  [    RING_DEPTH-1:0] ring_wt_last;
+  reg  [    RING_DEPTH-1:0] ring_act_last;
+  reg  [               1:0] ring_fails                                [0:RING_DEPTH-1];
+
+  reg  [         PTR_W-1:0] walk_ptr_reg;
+  reg  [         PTR_W-1:0] commit_ptr_reg;
+  reg  [         PTR_W-1:0] retire_ptr_reg;
+
+  wire [         PTR_W-1:0] ring_used = walk_ptr_reg - retire_ptr_reg;
+  wire                      push = push_valid & push_ready;
+  wire [       RING_AW-1:0] walk_slot = walk_ptr_reg[RING_AW-1:0];
+  wire [       RING_AW-1:0] commit_slot = commit_ptr_reg[RING_AW-1:0];
+
+  assign push_ready = ~ring_used[RING_AW];
+  assign walk_ptr   = walk_ptr_reg;
+  assign commit_ptr = commit_ptr_reg;
+  assign retire_ptr = retire_ptr_reg;
+
+  always @(posedge clk) begin
+    if (push) begin
+      ring_ty0[walk_slot]      <= push_ty0;
+      ring_tx0[walk_slot]      <= push_tx0;
+      ring_ntiles[walk_slot]   <= push_ntiles;
+      ring_ly[walk_slot]       <= push_ly;
+      ring_lx[walk_slot]       <= push_lx;
+      ring_kb0[walk_slot]      <= push_kb0;
+      ring_nkb[walk_slot]      <= push_nkb;
+      ring_act_seq[walk_slot]  <= push_act_seq;
+      ring_wt_seq[walk_slot]   <= push_wt_seq;
+      ring_wt_last[walk_slot]  <= push_wt_last;
+      ring_act_last[walk_slot] <= push_act_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      walk_ptr_reg <= {PTR_W{1'b0}};
+    end else if (push) begin
+      walk_ptr_reg <= walk_ptr_reg + 1'b1;
+    end
+  end
+
+  // =========================================================================
+  // Activation fills, one region after another
+  // =========================================================================
+  wire                 region_valid;
+  wire                 region_ready;
+  wire [SK_TILE_W-1:0] region_ty0;
+  wire [SK_TILE_W-1:0] region_tx0;
+  wire [   SIDE_W-1:0] region_th;
+  wire [   SIDE_W-1:0] region_tw;
+
+  sk_seq_zwalk u_af_walk (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (job_start),
+      .tiles_y     (tiles_y),
+      .tiles_x     (tiles_x),
+      .regions_y   (regions_y),
+      .regions_x   (regions_x),
+      .region_count(region_count),
+      .side_w_log  (side_w_log),
+      .side_h_log  (side_h_log),
+      .out_valid   (region_valid),
+      .out_ready   (region_ready),
+      .out_ty0     (region_ty0),
+      .out_tx0     (region_tx0),
+      .out_th      (region_th),
+      .out_tw      (region_tw),
+      .done        (regions_done)
+  );
+
+  reg                   af_valid_reg;
+  reg                   af_half_reg;
+  reg  [SK_COORD_W-1:0] af_iy0_reg;
+  reg  [SK_COORD_W-1:0] af_ix0_reg;
+  reg  [           4:0] af_rows_reg;
+  reg  [           4:0] af_cols_reg;
+  reg  [     SEQ_W-1:0] af_seq_reg;
+  reg  [     SEQ_W-1:0] act_done_seq_reg;
+  reg  [     SEQ_W-1:0] act_rel_seq_reg;
+
+  wire                  af_accept = af_valid_reg & af_ready;
+  wire [     SEQ_W-1:0] act_used = af_seq_reg - act_rel_seq_reg;
+  wire                  af_raise = region_valid & (act_used < 2'd2);
+
+  assign region_ready = af_accept;
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      af_valid_reg     <= 1'b0;
+      af_seq_reg       <= {SEQ_W{1'b0}};
+      act_done_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      af_valid_reg <= go & (af_valid_reg ? ~af_ready : af_raise);
+      if (af_accept) af_seq_reg <= af_seq_reg + 1'b1;
+      if (af_done) act_done_seq_reg <= act_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~af_valid_reg) begin
+      af_half_reg <= af_seq_reg[0];
+      af_iy0_reg  <= {1'b0, region_ty0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+      af_ix0_reg  <= {1'b0, region_tx0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+      af_rows_reg <= {region_th, 1'b0} + 5'd2;
+      af_cols_reg <= {region_tw, 1'b0} + 5'd2;
+    end
+  end
+
+  assign af_valid = af_valid_reg;
+  assign af_half  = af_half_reg;
+  assign af_iy0   = af_iy0_reg;
+  assign af_ix0   = af_ix0_reg;
+  assign af_rows  = af_rows_reg;
+  assign af_cols  = af_cols_reg;
+
+  // =========================================================================
+  // Weight fills, one k-group after another
+  // =========================================================================
+  reg                 wf_valid_reg;
+  reg                 wf_half_reg;
+  reg  [ SK_KB_W-1:0] wf_kb0_reg;
+  reg  [SK_NKB_W-1:0] wf_nkb_reg;
+  reg  [ SK_KB_W-1:0] wf_next_kb0_reg;
+  reg  [  RCNT_W-1:0] wf_region_reg;
+  reg                 wf_finished_reg;
+  reg  [   SEQ_W-1:0] wf_seq_reg;
+  reg  [   SEQ_W-1:0] wt_done_seq_reg;
+  reg  [   SEQ_W-1:0] wt_rel_seq_reg;
+
+  wire [ SK_KB_W-1:0] cfg_nkb_wide = {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
+  wire                wf_accept = wf_valid_reg & wf_ready;
+  wire [   SEQ_W-1:0] wt_used = wf_seq_reg - wt_rel_seq_reg;
+  wire                wf_raise = ~wf_finished_reg & (wt_used < 2'd2);
+  wire [ SK_KB_W-1:0] wf_left = cfg_kb - wf_next_kb0_reg;
+  wire                wf_kg_last = (wf_left <= cfg_nkb_wide);
+  wire                wf_region_last = one_kgroup | (wf_region_reg + 1'b1 == region_count);
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      wf_valid_reg    <= 1'b0;
+      wf_finished_reg <= 1'b0;
+      wf_seq_reg      <= {SEQ_W{1'b0}};
+      wt_done_seq_reg <= {SEQ_W{1'b0}};
+      wf_next_kb0_reg <= {SK_KB_W{1'b0}};
+      wf_region_reg   <= {RCNT_W{1'b0}};
+    end else begin
+      wf_valid_reg <= go & (wf_valid_reg ? ~wf_ready : wf_raise);
+      if (wf_accept) begin
+        wf_seq_reg <= wf_seq_reg + 1'b1;
+        if (wf_kg_last) begin
+          wf_next_kb0_reg <= {SK_KB_W{1'b0}};
+          wf_region_reg   <= wf_region_reg + 1'b1;
+          wf_finished_reg <= wf_region_last;
+        end else begin
+          wf_next_kb0_reg <= wf_next_kb0_reg + cfg_nkb_wide;
+        end
+      end
+      if (wf_done) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~wf_valid_reg) begin
+      wf_half_reg <= wf_seq_reg[0];
+      wf_kb0_reg  <= wf_next_kb0_reg;
+      wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
+    end
+  end
+
+  assign wf_valid = wf_valid_reg;
+  assign wf_half  = wf_half_reg;
+  assign wf_kb0   = wf_kb0_reg;
+  assign wf_nkb   = wf_nkb_reg;
+
+  // =========================================================================
+  // V fills, one chunk after another
+  // =========================================================================
+  reg vf_valid_reg;
+  reg vf_busy_reg;
+  reg [PTR_W-1:0] vf_ptr_reg;
+  reg [SK_CB_W-1:0] vf_next_cb0_reg;
+  reg [RING_AW-1:0] vf_pass_reg;
+  reg [SEQ_W-1:0] vf_seq_reg;
+  reg [SEQ_W-1:0] vf_done_seq_reg;
+  reg vf_act_half_reg;
+  reg vf_v_half_reg;
+  reg [3:0] vf_ntiles_reg;
+  reg [SK_TILE_W-1:0] vf_reg_ty0_reg;
+  reg [SK_TILE_W-1:0] vf_reg_tx0_reg;
+  reg [TILES_W-1:0] vf_tile_y_reg;
+  reg [TILES_W-1:0] vf_tile_x_reg;
+  reg [SK_CB_W-1:0] vf_cb0_reg;
+  reg [3:0] vf_ncb_reg;
+
+  wire [SEQ_W-1:0] v_rel_seq;
+  wire [RING_AW-1:0] vf_slot = vf_ptr_reg[RING_AW-1:0];
+  wire [SEQ_W-1:0] vf_act_ahead = ring_act_seq[vf_slot] - act_rel_seq_reg;
+  wire [SEQ_W-1:0] act_filled = act_done_seq_reg - act_rel_seq_reg;
+  wire [SEQ_W-1:0] v_used = vf_seq_reg - v_rel_seq;
+  wire vf_accept = vf_valid_reg & vf_ready;
+  wire vf_raise = (vf_ptr_reg != walk_ptr_reg) & (vf_act_ahead < act_filled) & (v_used < 2'd2) &
+      ~vf_busy_reg;
+  wire [SK_CB_W-1:0] vf_cb_left = cfg_cb - vf_next_cb0_reg;
+  wire vf_pass_end = (vf_cb_left <= SK_CHUNK_CB[SK_CB_W-1:0]);
+
+  assign vf_busy = vf_busy_reg | vf_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      vf_valid_reg    <= 1'b0;
+      vf_busy_reg     <= 1'b0;
+      vf_ptr_reg      <= {PTR_W{1'b0}};
+      vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+      vf_seq_reg      <= {SEQ_W{1'b0}};
+      vf_done_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      vf_valid_reg <= vf_valid_reg ? ~vf_ready : (go & vf_raise);
+      if (vf_accept) begin
+        vf_busy_reg <= 1'b1;
+        vf_seq_reg  <= vf_seq_reg + 1'b1;
+        if (vf_pass_end) begin
+          vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+          vf_ptr_reg      <= vf_ptr_reg + 1'b1;
+        end else begin
+          vf_next_cb0_reg <= vf_next_cb0_reg + SK_CHUNK_CB[SK_CB_W-1:0];
+        end
+      end else if (vf_done) begin
+        vf_busy_reg <= 1'b0;
+      end
+      if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vf_accept) vf_pass_reg <= vf_slot;
+  end
+
+  // Command fields
+  wire [TILES_W-1:0] vf_ring_ty;
+  wire [TILES_W-1:0] vf_ring_tx;
+
+  generate
+    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_vf_tile
+      wire live = (g < ring_ntiles[vf_slot]);
+      wire [LOC_W-1:0] ly = ring_ly[vf_slot][g*LOC_W+:LOC_W];
+      wire [LOC_W-1:0] lx = ring_lx[vf_slot][g*LOC_W+:LOC_W];
+      assign vf_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_ty0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
+      assign vf_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_tx0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (~vf_valid_reg) begin
+      vf_act_half_reg <= ring_act_seq[vf_slot][0];
+      vf_v_half_reg   <= vf_seq_reg[0];
+      vf_ntiles_reg   <= ring_ntiles[vf_slot];
+      vf_reg_ty0_reg  <= ring_ty0[vf_slot];
+      vf_reg_tx0_reg  <= ring_tx0[vf_slot];
+      vf_tile_y_reg   <= vf_ring_ty;
+      vf_tile_x_reg   <= vf_ring_tx;
+      vf_cb0_reg      <= vf_next_cb0_reg;
+      vf_ncb_reg      <= vf_pass_end ? vf_cb_left[3:0] : SK_CHUNK_CB[3:0];
+    end
+  end
+
+  assign vf_valid    = vf_valid_reg;
+  assign vf_act_half = vf_act_half_reg;
+  assign vf_v_half   = vf_v_half_reg;
+  assign vf_ntiles   = vf_ntiles_reg;
+  assign vf_reg_ty0  = vf_reg_ty0_reg;
+  assign vf_reg_tx0  = vf_reg_tx0_reg;
+  assign vf_tile_y   = vf_tile_y_reg;
+  assign vf_tile_x   = vf_tile_x_reg;
+  assign vf_cb0      = vf_cb0_reg;
+  assign vf_ncb      = vf_ncb_reg;
+
+  // =========================================================================
+  // Accumulate issue
+  // =========================================================================
+  wire [RING_AW-1:0] is_rd_ptr;
+  wire [RING_AW-1:0] wx_pass;
+  wire [RING_AW-1:0] cl_pass;
+
+  sk_seq_issue u_issue (
+      .clk           (clk),
+      .rst           (rst),
+      .start         (job_start),
+      .halt          (~go),
+      .cfg_cb        (cfg_cb),
+      .walk_ptr      (walk_ptr_reg),
+      .walk_done     (walk_done),
+      .rd_ptr        (is_rd_ptr),
+      .rd_ntiles     (ring_ntiles[is_rd_ptr]),
+      .rd_nkb        (ring_nkb[is_rd_ptr]),
+      .rd_wt_seq     (ring_wt_seq[is_rd_ptr]),
+      .wt_rel_seq    (wt_rel_seq_reg),
+      .wt_done_seq   (wt_done_seq_reg),
+      .vf_done_seq   (vf_done_seq_reg),
+      .commit_ptr    (commit_ptr_reg),
+      .v_rel_seq     (v_rel_seq),
+      .wx_pass       (wx_pass),
+      .cl_pass       (cl_pass),
+      .busy          (issue_busy),
+      .wt_rd_en      (wt_rd_en),
+      .wt_rd_half    (wt_rd_half),
+      .wt_rd_row     (wt_rd_row),
+      .wx_valid      (wx_valid),
+      .wx_row        (wx_row),
+      .vb_rd_en      (vb_rd_en),
+      .vb_rd_half    (vb_rd_half),
+      .vb_rd_addr    (vb_rd_addr),
+      .cl_in_valid   (cl_in_valid),
+      .cl_in_slot    (cl_in_slot),
+      .cl_in_kb      (cl_in_kb),
+      .cl_in_first   (cl_in_first),
+      .cl_in_swap    (cl_in_swap),
+      .cl_in_last    (cl_in_last),
+      .cl_in_acc_half(cl_in_acc_half)
+  );
+
+  assign busy_pulse = cl_in_valid;
+
+  // Passes whose last accumulator write has been presented, and the same
+  // count delayed until the cluster has reported every check of the pass
+  reg [     PTR_W-1:0] acc_done_ptr_reg;
+  reg [     PTR_W-1:0] acc_chk_ptr_reg;
+  reg [CL_ERR_LAG-1:0] pass_done_dly_reg;
+  reg [   QUIET_W-1:0] quiet_reg;
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      acc_done_ptr_reg  <= {PTR_W{1'b0}};
+      acc_chk_ptr_reg   <= {PTR_W{1'b0}};
+      pass_done_dly_reg <= {CL_ERR_LAG{1'b0}};
+    end else begin
+      pass_done_dly_reg <= {pass_done_dly_reg[CL_ERR_LAG-2:0], cl_pass_done};
+      if (cl_pass_done) acc_done_ptr_reg <= acc_done_ptr_reg + 1'b1;
+      if (pass_done_dly_reg[CL_ERR_LAG-1]) acc_chk_ptr_reg <= acc_chk_ptr_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_reg <= QUIET_CYCLES[QUIET_W-1:0];
+    end else if (issue_busy) begin
+      quiet_reg <= {QUIET_W{1'b0}};
+    end else if (~quiet) begin
+      quiet_reg <= quiet_reg + 1'b1;
+    end
+  end
+
+  assign quiet = (quiet_reg == QUIET_CYCLES[QUIET_W-1:0]);
+
+  // =========================================================================
+  // Drain and commit
+  // =========================================================================
+  reg                 dr_valid_reg;
+  reg                 dr_busy_reg;
+  reg  [   PTR_W-1:0] dr_ptr_reg;
+  reg  [ RING_AW-1:0] dr_pass_reg;
+  reg                 dr_half_reg;
+  reg                 dr_par_half_reg;
+  reg  [         3:0] dr_ntiles_reg;
+  reg  [ SK_KB_W-1:0] dr_kb0_reg;
+  reg  [SK_NKB_W-1:0] dr_nkb_reg;
+  reg  [SK_CNT_W-1:0] dr_cnt_expect_reg;
+  reg  [   PTR_W-1:0] wo_rd_ptr_reg;
+
+  wire [ RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
+  wire [   PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
+  wire                dr_accept = dr_valid_reg & dr_ready;
+  wire                dr_raise = (dr_ptr_reg != acc_done_ptr_reg) & (stg_used < 2) & ~dr_busy_reg;
+
+  // A pass commits at the end of its drain unless a stop has begun, since
+  // every fault stops the job in this version.
+  wire                commit = dr_done & (state_reg == ST_RUN) & ~trigger & ~timeout;
+
+  assign dr_busy = dr_busy_reg | dr_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      dr_valid_reg    <= 1'b0;
+      dr_busy_reg     <= 1'b0;
+      dr_ptr_reg      <= {PTR_W{1'b0}};
+      commit_ptr_reg  <= {PTR_W{1'b0}};
+      act_rel_seq_reg <= {SEQ_W{1'b0}};
+      wt_rel_seq_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      dr_valid_reg <= dr_valid_reg ? ~dr_ready : (go & dr_raise);
+      if (dr_accept) begin
+        dr_busy_reg <= 1'b1;
+        dr_ptr_reg  <= dr_ptr_reg + 1'b1;
+      end else if (dr_done) begin
+        dr_busy_reg <= 1'b0;
+      end
+      if (commit) begin
+        commit_ptr_reg <= commit_ptr_reg + 1'b1;
+        if (ring_act_last[commit_slot]) act_rel_seq_reg <= act_rel_seq_reg + 1'b1;
+        if (ring_wt_last[commit_slot]) wt_rel_seq_reg <= wt_rel_seq_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dr_accept) dr_pass_reg <= dr_slot;
+  end
+
+  always @(posedge clk) begin
+    if (~dr_valid_reg) begin
+      dr_half_reg       <= dr_ptr_reg[0];
+      dr_par_half_reg   <= ring_wt_seq[dr_slot][0];
+      dr_ntiles_reg     <= ring_ntiles[dr_slot];
+      dr_kb0_reg        <= ring_kb0[dr_slot];
+      dr_nkb_reg        <= ring_nkb[dr_slot];
+      dr_cnt_expect_reg <= cfg_cb;
+    end
+  end
+
+  assign dr_valid      = dr_valid_reg;
+  assign dr_acc_half   = dr_half_reg;
+  assign dr_stg_half   = dr_half_reg;
+  assign dr_par_half   = dr_par_half_reg;
+  assign dr_ntiles     = dr_ntiles_reg;
+  assign dr_kb0        = dr_kb0_reg;
+  assign dr_nkb        = dr_nkb_reg;
+  assign dr_cnt_expect = dr_cnt_expect_reg;
+
+  // =========================================================================
+  // Write-out and retirement
+  // =========================================================================
+  reg                 wo_valid_reg;
+  reg  [   PTR_W-1:0] wo_ptr_reg;
+  reg                 wo_stg_half_reg;
+  reg  [         3:0] wo_ntiles_reg;
+  reg  [ TILES_W-1:0] wo_tile_y_reg;
+  reg  [ TILES_W-1:0] wo_tile_x_reg;
+  reg  [ SK_KB_W-1:0] wo_kb0_reg;
+  reg  [SK_NKB_W-1:0] wo_nkb_reg;
+
+  wire [ RING_AW-1:0] wo_slot = wo_ptr_reg[RING_AW-1:0];
+  wire                wo_accept = wo_valid_reg & wo_ready;
+  wire                wo_raise = (wo_ptr_reg != commit_ptr_reg);
+
+  always @(posedge clk) begin
+    if (rst | job_accept) begin
+      wo_valid_reg   <= 1'b0;
+      wo_ptr_reg     <= {PTR_W{1'b0}};
+      wo_rd_ptr_reg  <= {PTR_W{1'b0}};
+      retire_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      wo_valid_reg <= wo_valid_reg ? (~wo_ready & ~flush_next) : (write_go & wo_raise);
+      if (wo_accept) wo_ptr_reg <= wo_ptr_reg + 1'b1;
+      if (wo_read_done) wo_rd_ptr_reg <= wo_rd_ptr_reg + 1'b1;
+      if (wo_retired) retire_ptr_reg <= retire_ptr_reg + 1'b1;
+    end
+  end
+
+  wire [TILES_W-1:0] wo_ring_ty;
+  wire [TILES_W-1:0] wo_ring_tx;
+
+  generate
+    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_wo_tile
+      wire live = (g < ring_ntiles[wo_slot]);
+      wire [LOC_W-1:0] ly = ring_ly[wo_slot][g*LOC_W+:LOC_W];
+      wire [LOC_W-1:0] lx = ring_lx[wo_slot][g*LOC_W+:LOC_W];
+      assign wo_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_ty0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
+      assign wo_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_tx0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (~wo_valid_reg) begin
+      wo_stg_half_reg <= wo_ptr_reg[0];
+      wo_ntiles_reg   <= ring_ntiles[wo_slot];
+      wo_tile_y_reg   <= wo_ring_ty;
+      wo_tile_x_reg   <= wo_ring_tx;
+      wo_kb0_reg      <= ring_kb0[wo_slot];
+      wo_nkb_reg      <= ring_nkb[wo_slot];
+    end
+  end
+
+  assign wo_valid    = wo_valid_reg;
+  assign wo_stg_half = wo_stg_half_reg;
+  assign wo_ntiles   = wo_ntiles_reg;
+  assign wo_tile_y   = wo_tile_y_reg;
+  assign wo_tile_x   = wo_tile_x_reg;
+  assign wo_kb0      = wo_kb0_reg;
+  assign wo_nkb      = wo_nkb_reg;
+
+  // =========================================================================
+  // Fault log and failure counts
+  // =========================================================================
+  wire [   RING_AW-1:0] log_rd_ptr;
+  wire [RING_DEPTH-1:0] charge;
+
+  sk_seq_log u_log (
+      .clk             (clk),
+      .rst             (rst),
+      .active          (state_reg != ST_IDLE),
+      .sp_err_valid    (sp_err_valid),
+      .sp_err_src      (sp_err_src),
+      .sp_err_half     (sp_err_half),
+      .sp_err_addr     (sp_err_addr),
+      .xf_err_valid    (xf_err_valid),
+      .xf_err_src      (xf_err_src),
+      .xf_err_kind     (xf_err_kind),
+      .xf_err_slot     (xf_err_slot),
+      .xf_err_syndrome (xf_err_syndrome),
+      .cl_err_valid    (cl_err_valid),
+      .cl_err_src      (cl_err_src),
+      .cl_err_kind     (cl_err_kind),
+      .cl_err_slot     (cl_err_slot),
+      .cl_err_syndrome (cl_err_syndrome),
+      .out_err_valid   (out_err_valid),
+      .out_err_src     (out_err_src),
+      .out_err_kind    (out_err_kind),
+      .out_err_slot    (out_err_slot),
+      .out_err_syndrome(out_err_syndrome),
+      .bus_err_valid   (bus_err_valid),
+      .bus_err_addr    (bus_err_addr[31:0]),
+      .vf_pass         (vf_pass_reg),
+      .acc_pass        (acc_chk_ptr_reg[RING_AW-1:0]),
+      .wx_pass         (wx_pass),
+      .cl_pass         (cl_pass),
+      .dr_pass         (dr_pass_reg),
+      .dr_busy         (dr_busy_reg),
+      .wo_pass         (wo_rd_ptr_reg[RING_AW-1:0]),
+      .commit_pass     (commit_slot),
+      .rd_ptr          (log_rd_ptr),
+      .rd_ty0          (ring_ty0[log_rd_ptr]),
+      .rd_tx0          (ring_tx0[log_rd_ptr]),
+      .rd_ly           (ring_ly[log_rd_ptr]),
+      .rd_lx           (ring_lx[log_rd_ptr]),
+      .charge          (charge),
+      .pending         (log_pending),
+      .log_valid       (log_valid),
+      .log_tile_y      (log_tile_y),
+      .log_tile_x      (log_tile_x),
+      .log_src         (log_src),
+      .log_kind        (log_kind),
+      .log_syndrome    (log_syndrome)
+  );
+
+  // A pass's count clears only when that pass commits or its record is
+  // written for a new pass.
+  always @(posedge clk) begin
+    if (rst) begin
+      for (n = 0; n < RING_DEPTH; n = n + 1) begin
+        ring_fails[n] <= 2'd0;
+      end
+    end else begin
+      for (n = 0; n < RING_DEPTH; n = n + 1) begin
+        if ((push & (walk_slot == n[RING_AW-1:0])) | (commit & (commit_slot == n[RING_AW-1:0]))) begin
+          ring_fails[n] <= 2'd0;
+        end else if (charge[n] & (ring_fails[n] != 2'd3)) begin
+          ring_fails[n] <= ring_fails[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

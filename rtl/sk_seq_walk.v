@@ -1,0 +1,271 @@
+// ---------------------------------------------------------------------------
+// sk_seq_walk.v : pass walk over regions, k-groups and sub-blocks
+// ---------------------------------------------------------------------------
+module sk_seq_walk (
+    clk,
+    rst,
+    start,
+    halt,
+    cfg_kb,
+    cfg_nkb,
+    tiles_y,
+    tiles_x,
+    regions_y,
+    regions_x,
+    region_count,
+    side_w_log,
+    side_h_log,
+    one_kgroup,
+    push_valid,
+    push_ready,
+    push_ty0,
+    push_tx0,
+    push_ntiles,
+    push_ly,
+    push_lx,
+    push_kb0,
+    push_nkb,
+    push_act_seq,
+    push_wt_seq,
+    push_wt_last,
+    push_act_last,
+    done
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer RCNT_W = 2 * SK_TILE_W;
+  localparam integer SIDE_W = 4;
+  localparam integer LOC_W = 3;  // tile coordinate within a region
+  localparam integer CODE_W = 2 * LOC_W;
+  localparam integer AREA_W = CODE_W + 1;  // tiles in a region, 1 to 64
+  localparam integer SEQ_W = 2;
+  localparam [3:0] LAST_SLOT = {1'b0, {SK_SLOT_W{1'b1}}};
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_REGION = 2'd1;
+  localparam [1:0] ST_SCAN = 2'd2;
+  localparam [1:0] ST_EMIT = 2'd3;
+
+  input wire clk;
+  input wire rst;
+  input wire start;
+  input wire halt;
+  input wire [SK_KB_W-1:0] cfg_kb;
+  input wire [SK_NKB_W-1:0] cfg_nkb;
+  input wire [SK_TILE_W-1:0] tiles_y;
+  input wire [SK_TILE_W-1:0] tiles_x;
+  input wire [SK_TILE_W-1:0] regions_y;
+  input wire [SK_TILE_W-1:0] regions_x;
+  input wire [RCNT_W-1:0] region_count;
+  input wire [1:0] side_w_log;
+  input wire [1:0] side_h_log;
+  input wire one_kgroup;
+  output wire push_valid;
+  input wire push_ready;
+  output wire [SK_TILE_W-1:0] push_ty0;
+  output wire [SK_TILE_W-1:0] push_tx0;
+  output wire [3:0] push_ntiles;
+  output wire [SK_SLOTS*LOC_W-1:0] push_ly;
+  output wire [SK_SLOTS*LOC_W-1:0] push_lx;
+  output wire [SK_KB_W-1:0] push_kb0;
+  output wire [SK_NKB_W-1:0] push_nkb;
+  output wire [SEQ_W-1:0] push_act_seq;
+  output wire [SEQ_W-1:0] push_wt_seq;
+  output wire push_wt_last;
+  output wire push_act_last;
+  output wire done;
+
+  // =========================================================================
+  // Region source
+  // =========================================================================
+  wire                 zw_valid;
+  wire                 zw_ready;
+  wire [SK_TILE_W-1:0] zw_ty0;
+  wire [SK_TILE_W-1:0] zw_tx0;
+  wire [   SIDE_W-1:0] zw_th;
+  wire [   SIDE_W-1:0] zw_tw;
+  wire                 zw_done;
+
+  sk_seq_zwalk u_zwalk (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (start),
+      .tiles_y     (tiles_y),
+      .tiles_x     (tiles_x),
+      .regions_y   (regions_y),
+      .regions_x   (regions_x),
+      .region_count(region_count),
+      .side_w_log  (side_w_log),
+      .side_h_log  (side_h_log),
+      .out_valid   (zw_valid),
+      .out_ready   (zw_ready),
+      .out_ty0     (zw_ty0),
+      .out_tx0     (zw_tx0),
+      .out_th      (zw_th),
+      .out_tw      (zw_tw),
+      .done        (zw_done)
+  );
+
+  // =========================================================================
+  // Walk state
+  // =========================================================================
+  reg [1:0] state_reg;
+  reg done_reg;
+  reg [SK_TILE_W-1:0] ty0_reg;
+  reg [SK_TILE_W-1:0] tx0_reg;
+  reg [SIDE_W-1:0] th_reg;
+  reg [SIDE_W-1:0] tw_reg;
+  reg [AREA_W-1:0] area_reg;
+  reg [AREA_W-1:0] taken_reg;
+  reg [CODE_W-1:0] code_reg;
+  reg [3:0] count_reg;
+  reg [SK_SLOTS*LOC_W-1:0] ly_reg;
+  reg [SK_SLOTS*LOC_W-1:0] lx_reg;
+  reg [SK_KB_W-1:0] kb0_reg;
+  reg [SK_KB_W-1:0] kb_left_reg;
+  reg [SK_NKB_W-1:0] nkb_reg;
+  reg last_kgroup_reg;
+  reg [SEQ_W-1:0] act_seq_reg;
+  reg [SEQ_W-1:0] wt_seq_reg;
+
+  wire [SK_KB_W-1:0] cfg_nkb_wide = {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
+
+  // Candidate tile of the region scan
+  wire [LOC_W-1:0] code_y = {code_reg[5], code_reg[3], code_reg[1]};
+  wire [LOC_W-1:0] code_x = {code_reg[4], code_reg[2], code_reg[0]};
+  wire hit = ({1'b0, code_y} < th_reg) && ({1'b0, code_x} < tw_reg);
+
+  wire [LOC_W-1:0] pair_used = {
+    code_reg[5] | code_reg[4], code_reg[3] | code_reg[2], code_reg[1] | code_reg[0]
+  };
+  wire [LOC_W-1:0] lowest_pair = pair_used & (~pair_used + 1'b1);
+  wire [CODE_W-1:0] jump_size = {1'b0, lowest_pair[2], 1'b0, lowest_pair[1], 1'b0, lowest_pair[0]};
+
+  wire group_full = (count_reg == LAST_SLOT);
+  wire region_end = (taken_reg + 1'b1 == area_reg);
+  wire scan_end = (taken_reg == area_reg);
+  wire emit = (state_reg == ST_EMIT) & push_ready & ~halt;
+
+  // Next k-group of the same region
+  wire [SK_KB_W-1:0] kb_left_next = kb_left_reg - cfg_nkb_wide;
+  wire last_kgroup_next = (kb_left_next <= cfg_nkb_wide);
+  wire [SK_NKB_W-1:0] nkb_next = last_kgroup_next ? kb_left_next[SK_NKB_W-1:0] : cfg_nkb;
+
+  // First k-group of a region
+  wire first_kgroup_last = (cfg_kb <= cfg_nkb_wide);
+  wire [SK_NKB_W-1:0] nkb_first = first_kgroup_last ? cfg_kb[SK_NKB_W-1:0] : cfg_nkb;
+
+  assign zw_ready = (state_reg == ST_REGION) & ~halt;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg   <= ST_IDLE;
+      done_reg    <= 1'b0;
+      count_reg   <= 4'd0;
+      taken_reg   <= {AREA_W{1'b0}};
+      code_reg    <= {CODE_W{1'b0}};
+      act_seq_reg <= {SEQ_W{1'b0}};
+      wt_seq_reg  <= {SEQ_W{1'b0}};
+    end else if (start) begin
+      state_reg   <= ST_REGION;
+      done_reg    <= 1'b0;
+      count_reg   <= 4'd0;
+      act_seq_reg <= {SEQ_W{1'b0}};
+      wt_seq_reg  <= {SEQ_W{1'b0}};
+    end else if (~halt) begin
+      case (state_reg)
+        ST_REGION: begin
+          if (zw_valid) begin
+            state_reg <= ST_SCAN;
+            code_reg  <= {CODE_W{1'b0}};
+            taken_reg <= {AREA_W{1'b0}};
+          end else if (zw_done) begin
+            state_reg <= ST_IDLE;
+            done_reg  <= 1'b1;
+          end
+        end
+
+        ST_SCAN: begin
+          if (hit) begin
+            code_reg  <= code_reg + 1'b1;
+            taken_reg <= taken_reg + 1'b1;
+            count_reg <= count_reg + 1'b1;
+            if (group_full | region_end) state_reg <= ST_EMIT;
+          end else begin
+            code_reg <= code_reg + jump_size;
+          end
+        end
+
+        ST_EMIT: begin
+          if (push_ready) begin
+            count_reg <= 4'd0;
+            if (~scan_end) begin
+              state_reg <= ST_SCAN;
+            end else if (last_kgroup_reg) begin
+              state_reg   <= ST_REGION;
+              act_seq_reg <= act_seq_reg + 1'b1;
+              if (~one_kgroup) wt_seq_reg <= wt_seq_reg + 1'b1;
+            end else begin
+              state_reg  <= ST_SCAN;
+              code_reg   <= {CODE_W{1'b0}};
+              taken_reg  <= {AREA_W{1'b0}};
+              wt_seq_reg <= wt_seq_reg + 1'b1;
+            end
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Region, k-group and slot registers
+  always @(posedge clk) begin
+    if ((state_reg == ST_REGION) & zw_valid & ~halt) begin
+      ty0_reg         <= zw_ty0;
+      tx0_reg         <= zw_tx0;
+      th_reg          <= zw_th;
+      tw_reg          <= zw_tw;
+      area_reg        <= zw_th * zw_tw;
+      kb0_reg         <= {SK_KB_W{1'b0}};
+      kb_left_reg     <= cfg_kb;
+      nkb_reg         <= nkb_first;
+      last_kgroup_reg <= first_kgroup_last;
+    end else if (emit & scan_end & ~last_kgroup_reg) begin
+      kb0_reg         <= kb0_reg + cfg_nkb_wide;
+      kb_left_reg     <= kb_left_next;
+      nkb_reg         <= nkb_next;
+      last_kgroup_reg <= last_kgroup_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((state_reg == ST_SCAN) & hit & ~halt) begin
+      ly_reg[count_reg[2:0]*LOC_W+:LOC_W] <= code_y;
+      lx_reg[count_reg[2:0]*LOC_W+:LOC_W] <= code_x;
+    end
+  end
+
+  // =========================================================================
+  // Pass record
+  // =========================================================================
+  assign push_valid    = (state_reg == ST_EMIT) & ~halt;
+  assign push_ty0      = ty0_reg;
+  assign push_tx0      = tx0_reg;
+  assign push_ntiles   = count_reg;
+  assign push_ly       = ly_reg;
+  assign push_lx       = lx_reg;
+  assign push_kb0      = kb0_reg;
+  assign push_nkb      = nkb_reg;
+  assign push_act_seq  = act_seq_reg;
+  assign push_wt_seq   = wt_seq_reg;
+  assign push_wt_last  = scan_end & ~one_kgroup;
+  assign push_act_last = scan_end & last_kgroup_reg;
+  assign done          = done_reg;
+
+endmodule
