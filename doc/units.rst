@@ -280,7 +280,10 @@ first tile is (``vf_reg_ty0``, ``vf_reg_tx0``), held in activation half
 reads one 4x4 window per cycle from the 16 banks (``act_rd_*``, a bank enable
 low for pixels outside the tensor) and writes one V word for all 16 arrays per
 cycle (``vb_wr_*``). ``vf_done`` pulses after the last V write has been
-presented.
+presented. Every ``xf_err_*`` report of a chunk arrives no later than its
+``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
+zero count is answered with ``vf_done`` alone. The data of a disabled bank is
+ignored.
 
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------
