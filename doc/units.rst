@@ -324,7 +324,12 @@ staging word ``slot x 8 + kb_local``. After the last write the output unit
 reads back every word written (``stg_ck_rd_*``). ``dr_done`` pulses when the
 check has ended. A double error in the check, a lane relation failure in a
 drained word or an update count differing from ``dr_cnt_expect`` is reported
-on ``out_err_*`` before ``dr_done``.
+on ``out_err_*`` before ``dr_done``. The parameter read of an item comes 5 cycles
+after its accumulator read. ``dr_done`` comes one cycle after the last possible
+report, and ``dr_ready`` returns the cycle after ``dr_done``. The syndrome of a
+count fault is the count read from the word, that of a staging double error is
+the word address, and that of the output-transform check is the low 32 bits of
+the difference.
 
 4.12 Scratchpad ports
 ---------------------
@@ -344,5 +349,8 @@ one port each. A half is taken by ``stg_wr_*``, then ``stg_ck_rd_*``, or by
 ------------------
 
 ``xf_err_*``, ``cl_err_*`` and ``out_err_*`` report a detected fault with its
-source (array or unit), kind, slot and syndrome, in the cycle it is found. The
-sequencer logs it with the tile of the slot and acts on it.
+source (array or unit), kind, slot and syndrome, in the cycle it is found. At most one
+report leaves a unit per cycle. The output unit reports 2 cycles after
+detection, in the order output transform, count, lane, lowest position first,
+and drops a second fault found in the same cycle. The sequencer logs a report
+with the tile of the slot and acts on it.

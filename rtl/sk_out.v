@@ -1,0 +1,590 @@
+// ---------------------------------------------------------------------------
+// sk_out.v : output unit, drain to staging and staging check
+// ---------------------------------------------------------------------------
+module sk_out (
+    clk,
+    rst,
+    cfg_relu,
+    cfg_k,
+    dr_valid,
+    dr_ready,
+    dr_acc_half,
+    dr_stg_half,
+    dr_par_half,
+    dr_ntiles,
+    dr_kb0,
+    dr_nkb,
+    dr_cnt_expect,
+    dr_done,
+    dacc_rd_en,
+    dacc_rd_half,
+    dacc_rd_addr,
+    dacc_rd_data,
+    par_rd_en,
+    par_rd_half,
+    par_rd_addr,
+    par_rd_data,
+    stg_wr_en,
+    stg_wr_half,
+    stg_wr_addr,
+    stg_wr_data,
+    stg_ck_rd_en,
+    stg_ck_rd_half,
+    stg_ck_rd_addr,
+    stg_ck_rd_dbe,
+    out_err_valid,
+    out_err_src,
+    out_err_kind,
+    out_err_slot,
+    out_err_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst;
+  input wire cfg_relu;
+  input wire [SK_K_W-1:0] cfg_k;
+  input wire dr_valid;
+  output wire dr_ready;
+  input wire dr_acc_half;
+  input wire dr_stg_half;
+  input wire dr_par_half;
+  input wire [3:0] dr_ntiles;
+  input wire [SK_KB_W-1:0] dr_kb0;
+  input wire [SK_NKB_W-1:0] dr_nkb;
+  input wire [SK_CNT_W-1:0] dr_cnt_expect;
+  output wire dr_done;
+  output wire dacc_rd_en;
+  output wire dacc_rd_half;
+  output wire [SK_ACCB_AW-1:0] dacc_rd_addr;
+  input wire [SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  output wire par_rd_en;
+  output wire par_rd_half;
+  output wire [SK_PAR_AW-1:0] par_rd_addr;
+  input wire [SK_PAR_DW-1:0] par_rd_data;
+  output wire stg_wr_en;
+  output wire stg_wr_half;
+  output wire [SK_STG_AW-1:0] stg_wr_addr;
+  output wire [SK_STG_DW-1:0] stg_wr_data;
+  output wire stg_ck_rd_en;
+  output wire stg_ck_rd_half;
+  output wire [SK_STG_AW-1:0] stg_ck_rd_addr;
+  input wire stg_ck_rd_dbe;
+  output wire out_err_valid;
+  output wire [SK_SRC_W-1:0] out_err_src;
+  output wire [SK_KIND_W-1:0] out_err_kind;
+  output wire [SK_SLOT_W-1:0] out_err_slot;
+  output wire [31:0] out_err_syndrome;
+
+  // =========================================================================
+  // Local definitions
+  // =========================================================================
+  localparam integer KBL_W = 3;  // kb within the k-group
+  localparam integer ITEM_W = SK_SLOT_W + KBL_W;  // slot x 8 + kb_local
+  localparam integer ROW_N = 2 * SK_NCOL;
+  localparam integer M_W = SK_NARR * SK_NCOL * SK_ACC_W;
+
+  // Item tag carried along the datapath
+  localparam integer TAG_SLOT = 0;
+  localparam integer TAG_KB = TAG_SLOT + SK_SLOT_W;
+  localparam integer TAG_LAST = TAG_KB + KBL_W;
+  localparam integer TAG_MASK = TAG_LAST + 1;
+  localparam integer TAG_W = TAG_MASK + SK_NCOL;
+
+  // The parameter word is read this many cycles after the accumulator word,
+  // so that it lands as the item's first row leaves the divide by 4 (six
+  // cycles after the accumulator data).
+  localparam integer PAR_LEAD = 5;
+
+  // Write-to-read spacing of the staging RAM, beyond the two cycles that the
+  // state change already gives
+  localparam integer CHECK_GAP = SK_SPAD_WR_LAT - 2;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DRAIN = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_CHECK = 3'd3;
+  localparam [2:0] ST_FLUSH = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+
+  // =========================================================================
+  // Command and loop state
+  // =========================================================================
+  reg  [          2:0] state_reg;
+  reg  [          2:0] state_next;
+  reg                  dr_ready_reg;
+  reg                  dr_done_reg;
+  reg                  acc_half_reg;
+  reg                  stg_half_reg;
+  reg                  par_half_reg;
+  reg  [          3:0] ntiles_reg;
+  reg  [  SK_KB_W-1:0] kb0_reg;
+  reg  [ SK_NKB_W-1:0] nkb_reg;
+  reg  [ SK_CNT_W-1:0] cnt_expect_reg;
+  reg  [SK_SLOT_W-1:0] slot_reg;
+  reg  [SK_SLOT_W-1:0] slot_next;
+  reg  [    KBL_W-1:0] kb_reg;
+  reg  [    KBL_W-1:0] kb_next;
+  reg                  phase_reg;
+  reg                  phase_next;
+  reg  [          1:0] gap_reg;
+  reg  [          1:0] gap_next;
+  reg                  rd_issue;
+  reg                  ck_issue;
+
+  wire                 accept = dr_valid & dr_ready_reg;
+  wire                 last_slot = ({1'b0, slot_reg} == ntiles_reg - 4'd1);
+  wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1);
+  wire                 last_item = last_slot & last_kb;
+  wire                 wr_last;
+  wire                 ck_last_sample;
+
+  // Loop over (slot, kb) with kb innermost, back to (0, 0) after the last item
+  always @(*) begin
+    state_next = state_reg;
+    slot_next  = slot_reg;
+    kb_next    = kb_reg;
+    phase_next = phase_reg;
+    gap_next   = gap_reg;
+    rd_issue   = 1'b0;
+    ck_issue   = 1'b0;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (accept) begin
+          state_next = ST_DRAIN;
+          slot_next  = {SK_SLOT_W{1'b0}};
+          kb_next    = {KBL_W{1'b0}};
+          phase_next = 1'b0;
+        end
+      end
+
+      ST_DRAIN: begin
+        phase_next = ~phase_reg;
+        if (!phase_reg) begin
+          rd_issue = 1'b1;
+        end
+      end
+
+      ST_WAIT: begin
+        if (wr_last) begin
+          state_next = ST_CHECK;
+          gap_next   = CHECK_GAP[1:0];
+        end
+      end
+
+      ST_CHECK: begin
+        if (gap_reg != 2'd0) begin
+          gap_next = gap_reg - 2'd1;
+        end else begin
+          ck_issue = 1'b1;
+        end
+      end
+
+      ST_FLUSH: begin
+        if (ck_last_sample) begin
+          state_next = ST_DONE;
+        end
+      end
+
+      ST_DONE: begin
+        state_next = ST_IDLE;
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+
+    if (rd_issue || ck_issue) begin
+      if (last_item) begin
+        slot_next = {SK_SLOT_W{1'b0}};
+        kb_next   = {KBL_W{1'b0}};
+      end else if (last_kb) begin
+        slot_next = slot_reg + 1'b1;
+        kb_next   = {KBL_W{1'b0}};
+      end else begin
+        kb_next = kb_reg + 1'b1;
+      end
+    end
+
+    if (rd_issue && last_item) begin
+      state_next = ST_WAIT;
+    end
+    if (ck_issue && last_item) begin
+      state_next = ST_FLUSH;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg    <= ST_IDLE;
+      dr_ready_reg <= 1'b0;
+      dr_done_reg  <= 1'b0;
+      slot_reg     <= {SK_SLOT_W{1'b0}};
+      kb_reg       <= {KBL_W{1'b0}};
+      phase_reg    <= 1'b0;
+      gap_reg      <= 2'd0;
+    end else begin
+      state_reg    <= state_next;
+      dr_ready_reg <= (state_reg == ST_IDLE) & ~accept;
+      dr_done_reg  <= (state_reg == ST_DONE);
+      slot_reg     <= slot_next;
+      kb_reg       <= kb_next;
+      phase_reg    <= phase_next;
+      gap_reg      <= gap_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      acc_half_reg   <= 1'b0;
+      stg_half_reg   <= 1'b0;
+      par_half_reg   <= 1'b0;
+      ntiles_reg     <= 4'd0;
+      kb0_reg        <= {SK_KB_W{1'b0}};
+      nkb_reg        <= {SK_NKB_W{1'b0}};
+      cnt_expect_reg <= {SK_CNT_W{1'b0}};
+    end else if (accept) begin
+      acc_half_reg   <= dr_acc_half;
+      stg_half_reg   <= dr_stg_half;
+      par_half_reg   <= dr_par_half;
+      ntiles_reg     <= dr_ntiles;
+      kb0_reg        <= dr_kb0;
+      nkb_reg        <= dr_nkb;
+      cnt_expect_reg <= dr_cnt_expect;
+    end
+  end
+
+  // =========================================================================
+  // Accumulator read issue
+  // =========================================================================
+  // Channels at or above K are forced to zero in the staging word
+  wire    [SK_KB_W-1:0] kb_global = kb0_reg + {{(SK_KB_W - KBL_W) {1'b0}}, kb_reg};
+  reg     [SK_NCOL-1:0] ch_mask;
+
+  integer               j;
+
+  always @(*) begin
+    for (j = 0; j < SK_NCOL; j = j + 1) begin
+      ch_mask[j] = ({kb_global, j[KBL_W-1:0]} < cfg_k);
+    end
+  end
+
+  reg              dacc_rd_en_reg;
+  reg [ITEM_W-1:0] dacc_rd_addr_reg;
+  reg [ TAG_W-1:0] issue_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dacc_rd_en_reg <= 1'b0;
+    end else begin
+      dacc_rd_en_reg <= rd_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_issue) begin
+      dacc_rd_addr_reg <= {slot_reg, kb_reg};
+      issue_tag_reg    <= {ch_mask, last_item, kb_reg, slot_reg};
+    end
+  end
+
+  assign dacc_rd_en   = dacc_rd_en_reg;
+  assign dacc_rd_half = acc_half_reg;
+  assign dacc_rd_addr = dacc_rd_addr_reg;
+
+  // Data returns SK_SPAD_RD_LAT cycles after the request
+  localparam integer RD_LAT = SK_SPAD_RD_LAT;
+
+  reg [      RD_LAT-1:0] acc_pipe_valid;
+  reg [RD_LAT*TAG_W-1:0] acc_pipe_tag;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      acc_pipe_valid <= {RD_LAT{1'b0}};
+    end else begin
+      acc_pipe_valid <= {acc_pipe_valid[RD_LAT-2:0], dacc_rd_en_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_pipe_tag <= {acc_pipe_tag[(RD_LAT-1)*TAG_W-1:0], issue_tag_reg};
+  end
+
+  wire                      acc_capture = acc_pipe_valid[RD_LAT-1];
+  wire [         TAG_W-1:0] acc_tag = acc_pipe_tag[(RD_LAT-1)*TAG_W+:TAG_W];
+
+  // =========================================================================
+  // Parameter read
+  // =========================================================================
+  reg  [      PAR_LEAD-1:0] par_lead_valid;
+  reg  [PAR_LEAD*KBL_W-1:0] par_lead_kb;
+  reg  [        RD_LAT-1:0] par_pipe_valid;
+  reg  [     SK_PAR_DW-1:0] par_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      par_lead_valid <= {PAR_LEAD{1'b0}};
+      par_pipe_valid <= {RD_LAT{1'b0}};
+    end else begin
+      par_lead_valid <= {par_lead_valid[PAR_LEAD-2:0], dacc_rd_en_reg};
+      par_pipe_valid <= {par_pipe_valid[RD_LAT-2:0], par_rd_en};
+    end
+  end
+
+  always @(posedge clk) begin
+    par_lead_kb <= {par_lead_kb[(PAR_LEAD-1)*KBL_W-1:0], dacc_rd_addr_reg[KBL_W-1:0]};
+  end
+
+  wire par_load = par_pipe_valid[RD_LAT-1];
+
+  always @(posedge clk) begin
+    if (par_load) begin
+      par_reg <= par_rd_data;
+    end
+  end
+
+  assign par_rd_en   = par_lead_valid[PAR_LEAD-1];
+  assign par_rd_half = par_half_reg;
+  assign par_rd_addr = par_lead_kb[(PAR_LEAD-1)*KBL_W+:KBL_W];
+
+  // Bias, multiplier and shift fields of each channel
+  wire [ SK_NCOL*SK_BIAS_W-1:0] par_bias;
+  wire [ SK_NCOL*SK_MULT_W-1:0] par_mult;
+  wire [SK_NCOL*SK_SHIFT_W-1:0] par_shift;
+
+  genvar ch;
+
+  generate
+    for (ch = 0; ch < SK_NCOL; ch = ch + 1) begin : g_par
+      assign par_bias[ch*SK_BIAS_W+:SK_BIAS_W] = par_reg[ch*SK_PARAM_W+:SK_BIAS_W];
+      assign par_mult[ch*SK_MULT_W+:SK_MULT_W] = par_reg[ch*SK_PARAM_W+SK_BIAS_W+:SK_MULT_W];
+      assign par_shift[ch*SK_SHIFT_W+:SK_SHIFT_W] =
+          par_reg[ch*SK_PARAM_W+SK_BIAS_W+SK_MULT_W+:SK_SHIFT_W];
+    end
+  endgenerate
+
+  // =========================================================================
+  // Output transform
+  // =========================================================================
+  wire [M_W-1:0] acc_lanes;
+
+  genvar p;
+  genvar l;
+
+  generate
+    for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
+      for (l = 0; l < SK_NCOL; l = l + 1) begin : g_lane
+        assign acc_lanes[(p*SK_NCOL+l)*SK_ACC_W+:SK_ACC_W] =
+            dacc_rd_data[p*SK_ACCB_DW+l*SK_ACC_W+:SK_ACC_W];
+      end
+    end
+  endgenerate
+
+  wire                     xf_y_valid;
+  wire                     xf_y_row;
+  wire [ ROW_N*SK_Y_W-1:0] xf_y_data;
+  wire                     xf_q_valid;
+  wire                     xf_q_row;
+  wire [        TAG_W-1:0] xf_q_tag;
+  wire [ROW_N*SK_YQ_W-1:0] xf_q_data;
+
+  sk_out_xform #(
+      .TAG_W(TAG_W)
+  ) u_xform (
+      .clk     (clk),
+      .rst     (rst),
+      .in_valid(acc_capture),
+      .in_tag  (acc_tag),
+      .in_m    (acc_lanes),
+      .y_valid (xf_y_valid),
+      .y_row   (xf_y_row),
+      .y_data  (xf_y_data),
+      .q_valid (xf_q_valid),
+      .q_row   (xf_q_row),
+      .q_tag   (xf_q_tag),
+      .q_data  (xf_q_data)
+  );
+
+  // =========================================================================
+  // Post-processing
+  // =========================================================================
+  wire                    rq_valid;
+  wire [         TAG_W:0] rq_tag;
+  wire [ROW_N*SK_D_W-1:0] rq_byte;
+
+  sk_requant #(
+      .TAG_W(TAG_W + 1)
+  ) u_requant (
+      .clk      (clk),
+      .rst      (rst),
+      .cfg_relu (cfg_relu),
+      .in_valid (xf_q_valid),
+      .in_tag   ({xf_q_row, xf_q_tag}),
+      .in_value (xf_q_data),
+      .in_bias  (par_bias),
+      .in_mult  (par_mult),
+      .in_shift (par_shift),
+      .out_valid(rq_valid),
+      .out_tag  (rq_tag),
+      .out_byte (rq_byte)
+  );
+
+  // =========================================================================
+  // Staging write
+  // =========================================================================
+  wire                    rq_row = rq_tag[TAG_W];
+  wire                    rq_last = rq_tag[TAG_LAST];
+  wire [     SK_NCOL-1:0] rq_mask = rq_tag[TAG_MASK+:SK_NCOL];
+  wire [ROW_N*SK_D_W-1:0] row_bytes;
+
+  generate
+    for (l = 0; l < ROW_N; l = l + 1) begin : g_mask
+      assign row_bytes[l*SK_D_W+:SK_D_W] = rq_mask[l%SK_NCOL] ? rq_byte[l*SK_D_W+:SK_D_W] :
+          {SK_D_W{1'b0}};
+    end
+  endgenerate
+
+  reg [ROW_N*SK_D_W-1:0] row0_reg;
+  reg                    stg_wr_en_reg;
+  reg                    wr_last_reg;
+  reg [   SK_STG_AW-1:0] stg_wr_addr_reg;
+  reg [   SK_STG_DW-1:0] stg_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stg_wr_en_reg <= 1'b0;
+      wr_last_reg   <= 1'b0;
+    end else begin
+      stg_wr_en_reg <= rq_valid & rq_row;
+      wr_last_reg   <= rq_valid & rq_row & rq_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_valid && !rq_row) begin
+      row0_reg <= row_bytes;
+    end
+    if (rq_valid && rq_row) begin
+      stg_wr_addr_reg <= {
+        {(SK_STG_AW - ITEM_W) {1'b0}}, rq_tag[TAG_SLOT+:SK_SLOT_W], rq_tag[TAG_KB+:KBL_W]
+      };
+      stg_wr_data_reg <= {row_bytes, row0_reg};
+    end
+  end
+
+  assign wr_last     = wr_last_reg;
+  assign stg_wr_en   = stg_wr_en_reg;
+  assign stg_wr_half = stg_half_reg;
+  assign stg_wr_addr = stg_wr_addr_reg;
+  assign stg_wr_data = stg_wr_data_reg;
+
+  // =========================================================================
+  // Staging check
+  // =========================================================================
+  reg                     ck_rd_en_reg;
+  reg [       ITEM_W-1:0] ck_rd_addr_reg;
+  reg                     ck_last_reg;
+  reg [       RD_LAT-1:0] ck_pipe_valid;
+  reg [       RD_LAT-1:0] ck_pipe_last;
+  reg [RD_LAT*ITEM_W-1:0] ck_pipe_addr;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ck_rd_en_reg  <= 1'b0;
+      ck_last_reg   <= 1'b0;
+      ck_pipe_valid <= {RD_LAT{1'b0}};
+      ck_pipe_last  <= {RD_LAT{1'b0}};
+    end else begin
+      ck_rd_en_reg  <= ck_issue;
+      ck_last_reg   <= ck_issue & last_item;
+      ck_pipe_valid <= {ck_pipe_valid[RD_LAT-2:0], ck_rd_en_reg};
+      ck_pipe_last  <= {ck_pipe_last[RD_LAT-2:0], ck_last_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ck_issue) begin
+      ck_rd_addr_reg <= {slot_reg, kb_reg};
+    end
+    ck_pipe_addr <= {ck_pipe_addr[(RD_LAT-1)*ITEM_W-1:0], ck_rd_addr_reg};
+  end
+
+  wire              ck_sample = ck_pipe_valid[RD_LAT-1];
+  wire [ITEM_W-1:0] ck_addr = ck_pipe_addr[(RD_LAT-1)*ITEM_W+:ITEM_W];
+  wire              stg_dbe = ck_sample & stg_ck_rd_dbe;
+
+  assign ck_last_sample = ck_pipe_last[RD_LAT-1];
+  assign stg_ck_rd_en   = ck_rd_en_reg;
+  assign stg_ck_rd_half = stg_half_reg;
+  assign stg_ck_rd_addr = {{(SK_STG_AW - ITEM_W) {1'b0}}, ck_rd_addr_reg};
+
+  // =========================================================================
+  // Checks and fault report
+  // =========================================================================
+  wire                 chk_err_valid;
+  wire [ SK_SRC_W-1:0] chk_err_src;
+  wire [SK_KIND_W-1:0] chk_err_kind;
+  wire [SK_SLOT_W-1:0] chk_err_slot;
+  wire [         31:0] chk_err_syndrome;
+
+  sk_out_check u_check (
+      .clk         (clk),
+      .rst         (rst),
+      .cnt_expect  (cnt_expect_reg),
+      .in_valid    (acc_capture),
+      .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
+      .in_word     (dacc_rd_data),
+      .y_valid     (xf_y_valid),
+      .y_row       (xf_y_row),
+      .y_data      (xf_y_data),
+      .err_valid   (chk_err_valid),
+      .err_src     (chk_err_src),
+      .err_kind    (chk_err_kind),
+      .err_slot    (chk_err_slot),
+      .err_syndrome(chk_err_syndrome)
+  );
+
+  reg                 out_err_valid_reg;
+  reg [ SK_SRC_W-1:0] out_err_src_reg;
+  reg [SK_KIND_W-1:0] out_err_kind_reg;
+  reg [SK_SLOT_W-1:0] out_err_slot_reg;
+  reg [         31:0] out_err_syndrome_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_err_valid_reg <= 1'b0;
+    end else begin
+      out_err_valid_reg <= chk_err_valid | stg_dbe;
+    end
+  end
+
+  // The syndrome of a staging double error is the word address
+  always @(posedge clk) begin
+    if (chk_err_valid) begin
+      out_err_src_reg      <= chk_err_src;
+      out_err_kind_reg     <= chk_err_kind;
+      out_err_slot_reg     <= chk_err_slot;
+      out_err_syndrome_reg <= chk_err_syndrome;
+    end else begin
+      out_err_src_reg      <= SK_SRC_STG_RAM;
+      out_err_kind_reg     <= SK_KIND_RAM_DBE;
+      out_err_slot_reg     <= ck_addr[KBL_W+:SK_SLOT_W];
+      out_err_syndrome_reg <= {{(32 - ITEM_W) {1'b0}}, ck_addr};
+    end
+  end
+
+  assign out_err_valid    = out_err_valid_reg;
+  assign out_err_src      = out_err_src_reg;
+  assign out_err_kind     = out_err_kind_reg;
+  assign out_err_slot     = out_err_slot_reg;
+  assign out_err_syndrome = out_err_syndrome_reg;
+
+  assign dr_ready         = dr_ready_reg;
+  assign dr_done          = dr_done_reg;
+
+endmodule

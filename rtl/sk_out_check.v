@@ -1,0 +1,448 @@
+// ---------------------------------------------------------------------------
+// sk_out_check.v : drain checks on lanes, counts and Y
+// ---------------------------------------------------------------------------
+module sk_out_check (
+    clk,
+    rst,
+    cnt_expect,
+    in_valid,
+    in_slot,
+    in_word,
+    y_valid,
+    y_row,
+    y_data,
+    err_valid,
+    err_src,
+    err_kind,
+    err_slot,
+    err_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_N = 2 * SK_NCOL;
+  localparam integer CNT_LSB = SK_NLANE * SK_ACC_W;
+  localparam integer L1_W = SK_ACC_W + 1;
+  localparam integer L2_W = SK_ACC_W + 2;
+  localparam integer LS_W = SK_ACC_W + 3;  // sum of 8 lanes at full width
+  localparam integer X1_W = LS_W + 1;
+  localparam integer X2_W = LS_W + 2;
+  localparam integer X3_W = LS_W + 3;
+  localparam integer REF_W = LS_W + 4;  // A^T (sum M) A
+  localparam integer Z1_W = SK_Y_W + 1;
+  localparam integer Z2_W = SK_Y_W + 2;
+  localparam integer DIFF_W = REF_W + 1;
+
+  input wire clk;
+  input wire rst;
+  input wire [SK_CNT_W-1:0] cnt_expect;
+  input wire in_valid;
+  input wire [SK_SLOT_W-1:0] in_slot;
+  input wire [SK_NARR*SK_ACCB_DW-1:0] in_word;
+  input wire y_valid;
+  input wire y_row;
+  input wire [ROW_N*SK_Y_W-1:0] y_data;
+  output reg err_valid;
+  output reg [SK_SRC_W-1:0] err_src;
+  output reg [SK_KIND_W-1:0] err_kind;
+  output reg [SK_SLOT_W-1:0] err_slot;
+  output reg [31:0] err_syndrome;
+
+  // =========================================================================
+  // Stage control
+  // =========================================================================
+  reg       l1_valid_reg;
+  reg       l2_valid_reg;
+  reg       l3_valid_reg;
+  reg       x1_valid_reg;
+  reg       x2_valid_reg;
+  reg       x3_valid_reg;
+  reg       x4_valid_reg;
+  reg [2:0] z_valid_reg;
+  reg [2:0] z_row_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      l1_valid_reg <= 1'b0;
+      l2_valid_reg <= 1'b0;
+      l3_valid_reg <= 1'b0;
+      x1_valid_reg <= 1'b0;
+      x2_valid_reg <= 1'b0;
+      x3_valid_reg <= 1'b0;
+      x4_valid_reg <= 1'b0;
+      z_valid_reg  <= 3'b000;
+      z_row_reg    <= 3'b000;
+    end else begin
+      l1_valid_reg <= in_valid;
+      l2_valid_reg <= l1_valid_reg;
+      l3_valid_reg <= l2_valid_reg;
+      x1_valid_reg <= l3_valid_reg;
+      x2_valid_reg <= x1_valid_reg;
+      x3_valid_reg <= x2_valid_reg;
+      x4_valid_reg <= x3_valid_reg;
+      z_valid_reg  <= {z_valid_reg[1:0], y_valid};
+      z_row_reg    <= {z_row_reg[1:0], y_row};
+    end
+  end
+
+  // Slot tags
+  reg [SK_SLOT_W-1:0] l1_slot_reg;
+  reg [SK_SLOT_W-1:0] l2_slot_reg;
+  reg [SK_SLOT_W-1:0] l3_slot_reg;
+  reg [SK_SLOT_W-1:0] lane_slot_reg;
+  reg [SK_SLOT_W-1:0] x1_slot_reg;
+  reg [SK_SLOT_W-1:0] x2_slot_reg;
+  reg [SK_SLOT_W-1:0] x3_slot_reg;
+  reg [SK_SLOT_W-1:0] x4_slot_reg;
+  reg [SK_SLOT_W-1:0] ref_slot_reg;
+  reg [SK_SLOT_W-1:0] xf_slot_reg;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      l1_slot_reg <= in_slot;
+    end
+    if (l1_valid_reg) begin
+      l2_slot_reg <= l1_slot_reg;
+    end
+    if (l2_valid_reg) begin
+      l3_slot_reg <= l2_slot_reg;
+    end
+    if (l3_valid_reg) begin
+      lane_slot_reg <= l3_slot_reg;
+      x1_slot_reg   <= l3_slot_reg;
+    end
+    if (x1_valid_reg) begin
+      x2_slot_reg <= x1_slot_reg;
+    end
+    if (x2_valid_reg) begin
+      x3_slot_reg <= x2_slot_reg;
+    end
+    if (x3_valid_reg) begin
+      x4_slot_reg <= x3_slot_reg;
+    end
+    if (x4_valid_reg) begin
+      ref_slot_reg <= x4_slot_reg;
+    end
+    if (z_valid_reg[2]) begin
+      xf_slot_reg <= ref_slot_reg;
+    end
+  end
+
+  // =========================================================================
+  // Per-position checks on the drained words
+  // =========================================================================
+  reg [         SK_NARR-1:0] cnt_err_reg;
+  reg [SK_NARR*SK_CNT_W-1:0] cnt_val_reg;
+  reg [         SK_NARR-1:0] lane_err_reg;
+  reg [      SK_NARR*32-1:0] lane_syn_reg;
+  reg [    SK_NARR*LS_W-1:0] l3_sum_reg;
+
+  genvar p;
+  genvar k;
+
+  generate
+    for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
+      wire [SK_ACCB_DW-1:0] word = in_word[p*SK_ACCB_DW+:SK_ACCB_DW];
+      wire [  SK_CNT_W-1:0] count = word[CNT_LSB+:SK_CNT_W];
+
+      // Update count
+      always @(posedge clk) begin
+        if (rst) begin
+          cnt_err_reg[p] <= 1'b0;
+        end else begin
+          cnt_err_reg[p] <= in_valid && (count != cnt_expect);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (in_valid) begin
+          cnt_val_reg[p*SK_CNT_W+:SK_CNT_W] <= count;
+        end
+      end
+
+      // Lane sum tree
+      reg [  4*L1_W-1:0] l1_sum_reg;
+      reg [  2*L2_W-1:0] l2_sum_reg;
+      reg [SK_ACC_W-1:0] l1_check_reg;
+      reg [SK_ACC_W-1:0] l2_check_reg;
+      reg [SK_ACC_W-1:0] l3_check_reg;
+
+      for (k = 0; k < 4; k = k + 1) begin : g_l1
+        wire [SK_ACC_W-1:0] lane_a = word[(2*k)*SK_ACC_W+:SK_ACC_W];
+        wire [SK_ACC_W-1:0] lane_b = word[(2*k+1)*SK_ACC_W+:SK_ACC_W];
+
+        always @(posedge clk) begin
+          if (in_valid) begin
+            l1_sum_reg[k*L1_W+:L1_W] <= {lane_a[SK_ACC_W-1], lane_a} + {lane_b[SK_ACC_W-1], lane_b};
+          end
+        end
+      end
+
+      for (k = 0; k < 2; k = k + 1) begin : g_l2
+        wire [L1_W-1:0] sum_a = l1_sum_reg[(2*k)*L1_W+:L1_W];
+        wire [L1_W-1:0] sum_b = l1_sum_reg[(2*k+1)*L1_W+:L1_W];
+
+        always @(posedge clk) begin
+          if (l1_valid_reg) begin
+            l2_sum_reg[k*L2_W+:L2_W] <= {sum_a[L1_W-1], sum_a} + {sum_b[L1_W-1], sum_b};
+          end
+        end
+      end
+
+      wire [L2_W-1:0] half_a = l2_sum_reg[0+:L2_W];
+      wire [L2_W-1:0] half_b = l2_sum_reg[L2_W+:L2_W];
+
+      always @(posedge clk) begin
+        if (in_valid) begin
+          l1_check_reg <= word[SK_NCOL*SK_ACC_W+:SK_ACC_W];
+        end
+        if (l1_valid_reg) begin
+          l2_check_reg <= l1_check_reg;
+        end
+        if (l2_valid_reg) begin
+          l3_check_reg <= l2_check_reg;
+          l3_sum_reg[p*LS_W+:LS_W] <= {half_a[L2_W-1], half_a} + {half_b[L2_W-1], half_b};
+        end
+      end
+
+      // Lane relation modulo 2^32
+      wire [SK_ACC_W-1:0] lane_sum = l3_sum_reg[p*LS_W+:SK_ACC_W];
+      wire [SK_ACC_W-1:0] syndrome = l3_check_reg - lane_sum;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          lane_err_reg[p] <= 1'b0;
+        end else begin
+          lane_err_reg[p] <= l3_valid_reg && (l3_check_reg != lane_sum);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (l3_valid_reg) begin
+          lane_syn_reg[p*32+:32] <= syndrome;
+        end
+      end
+    end
+  endgenerate
+
+  // =========================================================================
+  // Reference transform of the lane sums
+  // =========================================================================
+  // Yref = A^T S A at full width, S the 4x4 matrix of lane sums. It is held
+  // one extra cycle so that it meets both rows of the Y sums.
+  reg [ 4*X1_W-1:0] x1_add_reg;
+  reg [ 4*X1_W-1:0] x1_sub_reg;
+  reg [ 4*LS_W-1:0] x1_s0_reg;
+  reg [ 4*LS_W-1:0] x1_s3_reg;
+  reg [ 4*X2_W-1:0] x2_t0_reg;
+  reg [ 4*X2_W-1:0] x2_t1_reg;
+  reg [ 2*X3_W-1:0] x3_add_reg;
+  reg [ 2*X3_W-1:0] x3_sub_reg;
+  reg [ 2*X2_W-1:0] x3_c0_reg;
+  reg [ 2*X2_W-1:0] x3_c3_reg;
+  reg [4*REF_W-1:0] x4_ref_reg;
+  reg [4*REF_W-1:0] ref_hold_reg;
+
+  genvar cc;
+  genvar r;
+
+  generate
+    for (cc = 0; cc < 4; cc = cc + 1) begin : g_ref_col
+      wire [LS_W-1:0] s0 = l3_sum_reg[(0*4+cc)*LS_W+:LS_W];
+      wire [LS_W-1:0] s1 = l3_sum_reg[(1*4+cc)*LS_W+:LS_W];
+      wire [LS_W-1:0] s2 = l3_sum_reg[(2*4+cc)*LS_W+:LS_W];
+      wire [LS_W-1:0] s3 = l3_sum_reg[(3*4+cc)*LS_W+:LS_W];
+      wire [X1_W-1:0] s1_x = {s1[LS_W-1], s1};
+      wire [X1_W-1:0] s2_x = {s2[LS_W-1], s2};
+
+      always @(posedge clk) begin
+        if (l3_valid_reg) begin
+          x1_add_reg[cc*X1_W+:X1_W] <= s1_x + s2_x;
+          x1_sub_reg[cc*X1_W+:X1_W] <= s1_x - s2_x;
+          x1_s0_reg[cc*LS_W+:LS_W]  <= s0;
+          x1_s3_reg[cc*LS_W+:LS_W]  <= s3;
+        end
+      end
+
+      wire [X1_W-1:0] add = x1_add_reg[cc*X1_W+:X1_W];
+      wire [X1_W-1:0] sub = x1_sub_reg[cc*X1_W+:X1_W];
+      wire [LS_W-1:0] c0 = x1_s0_reg[cc*LS_W+:LS_W];
+      wire [LS_W-1:0] c3 = x1_s3_reg[cc*LS_W+:LS_W];
+
+      always @(posedge clk) begin
+        if (x1_valid_reg) begin
+          x2_t0_reg[cc*X2_W+:X2_W] <= {{2{c0[LS_W-1]}}, c0} + {add[X1_W-1], add};
+          x2_t1_reg[cc*X2_W+:X2_W] <= {sub[X1_W-1], sub} - {{2{c3[LS_W-1]}}, c3};
+        end
+      end
+    end
+
+    for (r = 0; r < 2; r = r + 1) begin : g_ref_row
+      wire [4*X2_W-1:0] row = (r == 0) ? x2_t0_reg : x2_t1_reg;
+      wire [  X2_W-1:0] t0 = row[0*X2_W+:X2_W];
+      wire [  X2_W-1:0] t1 = row[1*X2_W+:X2_W];
+      wire [  X2_W-1:0] t2 = row[2*X2_W+:X2_W];
+      wire [  X2_W-1:0] t3 = row[3*X2_W+:X2_W];
+      wire [  X3_W-1:0] t1_x = {t1[X2_W-1], t1};
+      wire [  X3_W-1:0] t2_x = {t2[X2_W-1], t2};
+
+      always @(posedge clk) begin
+        if (x2_valid_reg) begin
+          x3_add_reg[r*X3_W+:X3_W] <= t1_x + t2_x;
+          x3_sub_reg[r*X3_W+:X3_W] <= t1_x - t2_x;
+          x3_c0_reg[r*X2_W+:X2_W]  <= t0;
+          x3_c3_reg[r*X2_W+:X2_W]  <= t3;
+        end
+      end
+
+      wire [X3_W-1:0] add = x3_add_reg[r*X3_W+:X3_W];
+      wire [X3_W-1:0] sub = x3_sub_reg[r*X3_W+:X3_W];
+      wire [X2_W-1:0] c0 = x3_c0_reg[r*X2_W+:X2_W];
+      wire [X2_W-1:0] c3 = x3_c3_reg[r*X2_W+:X2_W];
+
+      always @(posedge clk) begin
+        if (x3_valid_reg) begin
+          x4_ref_reg[(2*r+0)*REF_W+:REF_W] <= {{2{c0[X2_W-1]}}, c0} + {add[X3_W-1], add};
+          x4_ref_reg[(2*r+1)*REF_W+:REF_W] <= {sub[X3_W-1], sub} - {{2{c3[X2_W-1]}}, c3};
+        end
+        if (x4_valid_reg) begin
+          ref_hold_reg[(2*r+0)*REF_W+:REF_W] <= x4_ref_reg[(2*r+0)*REF_W+:REF_W];
+          ref_hold_reg[(2*r+1)*REF_W+:REF_W] <= x4_ref_reg[(2*r+1)*REF_W+:REF_W];
+        end
+      end
+    end
+  endgenerate
+
+  // =========================================================================
+  // Sum of Y over the 8 channels, one row per cycle
+  // =========================================================================
+  reg [2*4*Z1_W-1:0] z1_sum_reg;
+  reg [2*2*Z2_W-1:0] z2_sum_reg;
+  reg [ 2*REF_W-1:0] z3_sum_reg;
+  reg [         1:0] xf_err_reg;
+  reg [        63:0] xf_syn_reg;
+
+  genvar dx;
+
+  generate
+    for (dx = 0; dx < 2; dx = dx + 1) begin : g_ysum
+      for (k = 0; k < 4; k = k + 1) begin : g_z1
+        wire [SK_Y_W-1:0] y_a = y_data[(dx*SK_NCOL+2*k)*SK_Y_W+:SK_Y_W];
+        wire [SK_Y_W-1:0] y_b = y_data[(dx*SK_NCOL+2*k+1)*SK_Y_W+:SK_Y_W];
+
+        always @(posedge clk) begin
+          if (y_valid) begin
+            z1_sum_reg[(dx*4+k)*Z1_W+:Z1_W] <= {y_a[SK_Y_W-1], y_a} + {y_b[SK_Y_W-1], y_b};
+          end
+        end
+      end
+
+      for (k = 0; k < 2; k = k + 1) begin : g_z2
+        wire [Z1_W-1:0] sum_a = z1_sum_reg[(dx*4+2*k)*Z1_W+:Z1_W];
+        wire [Z1_W-1:0] sum_b = z1_sum_reg[(dx*4+2*k+1)*Z1_W+:Z1_W];
+
+        always @(posedge clk) begin
+          if (z_valid_reg[0]) begin
+            z2_sum_reg[(dx*2+k)*Z2_W+:Z2_W] <= {sum_a[Z1_W-1], sum_a} + {sum_b[Z1_W-1], sum_b};
+          end
+        end
+      end
+
+      wire [Z2_W-1:0] half_a = z2_sum_reg[(dx*2)*Z2_W+:Z2_W];
+      wire [Z2_W-1:0] half_b = z2_sum_reg[(dx*2+1)*Z2_W+:Z2_W];
+
+      always @(posedge clk) begin
+        if (z_valid_reg[1]) begin
+          z3_sum_reg[dx*REF_W+:REF_W] <= {half_a[Z2_W-1], half_a} + {half_b[Z2_W-1], half_b};
+        end
+      end
+
+      // Compare with Yref at full width
+      wire [REF_W-1:0] y_sum = z3_sum_reg[dx*REF_W+:REF_W];
+      wire [REF_W-1:0] y_ref = z_row_reg[2] ? ref_hold_reg[(2+dx)*REF_W+:REF_W] :
+          ref_hold_reg[dx*REF_W+:REF_W];
+      wire [DIFF_W-1:0] diff = {y_sum[REF_W-1], y_sum} - {y_ref[REF_W-1], y_ref};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          xf_err_reg[dx] <= 1'b0;
+        end else begin
+          xf_err_reg[dx] <= z_valid_reg[2] && (diff != {DIFF_W{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (z_valid_reg[2]) begin
+          xf_syn_reg[dx*32+:32] <= diff[31:0];
+        end
+      end
+    end
+  endgenerate
+
+  // =========================================================================
+  // Report, one per cycle
+  // =========================================================================
+  reg                     report_valid;
+  reg     [ SK_SRC_W-1:0] report_src;
+  reg     [SK_KIND_W-1:0] report_kind;
+  reg     [SK_SLOT_W-1:0] report_slot;
+  reg     [         31:0] report_syndrome;
+
+  integer                 i;
+
+  always @(*) begin
+    report_valid    = 1'b0;
+    report_src      = {SK_SRC_W{1'b0}};
+    report_kind     = SK_KIND_LANE;
+    report_slot     = {SK_SLOT_W{1'b0}};
+    report_syndrome = 32'd0;
+
+    for (i = SK_NARR - 1; i >= 0; i = i - 1) begin
+      if (lane_err_reg[i]) begin
+        report_valid    = 1'b1;
+        report_src      = i[SK_SRC_W-1:0];
+        report_kind     = SK_KIND_LANE;
+        report_slot     = lane_slot_reg;
+        report_syndrome = lane_syn_reg[i*32+:32];
+      end
+    end
+
+    for (i = SK_NARR - 1; i >= 0; i = i - 1) begin
+      if (cnt_err_reg[i]) begin
+        report_valid    = 1'b1;
+        report_src      = i[SK_SRC_W-1:0];
+        report_kind     = SK_KIND_COUNT;
+        report_slot     = l1_slot_reg;
+        report_syndrome = {{(32 - SK_CNT_W) {1'b0}}, cnt_val_reg[i*SK_CNT_W+:SK_CNT_W]};
+      end
+    end
+
+    for (i = 1; i >= 0; i = i - 1) begin
+      if (xf_err_reg[i]) begin
+        report_valid    = 1'b1;
+        report_src      = SK_SRC_OUT_XFORM;
+        report_kind     = SK_KIND_OUT_SUM;
+        report_slot     = xf_slot_reg;
+        report_syndrome = xf_syn_reg[i*32+:32];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= report_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_src      <= report_src;
+    err_kind     <= report_kind;
+    err_slot     <= report_slot;
+    err_syndrome <= report_syndrome;
+  end
+
+endmodule
