@@ -311,7 +311,10 @@ last has been presented. The same address can come back 8 cycles later, so
 the read-modify-write loop closes within 8 cycles. The accumulator word of
 array p holds lanes 0 to 8 (lane 8 is the checksum lane) at ``[l x 32 +: 32]``
 and the update count at bits 296:288. A first write stores count 1, and every
-further write adds 1.
+further write adds 1. A lane-relation report for an item comes up to 5 cycles after
+its write, so the sequencer treats a pass's accumulate as clean 5 cycles after
+``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
+channels.
 
 4.11 Drain (sk_seq and sk_out)
 ------------------------------

@@ -1,0 +1,279 @@
+// ---------------------------------------------------------------------------
+// sk_array.v : 8x8 array with checksum column, skew and deskew
+// ---------------------------------------------------------------------------
+module sk_array (
+    clk,
+    rst,
+    in_valid,
+    in_swap,
+    in_v,
+    wrow_valid,
+    wrow_idx,
+    wrow_u,
+    wrow_uc,
+    lanes,
+    vpar_fail
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_W = $clog2(SK_NROW);
+
+  input wire clk;
+  input wire rst;
+  input wire in_valid;
+  input wire in_swap;
+  input wire [SK_VB_DW-1:0] in_v;
+  input wire wrow_valid;
+  input wire [ROW_W-1:0] wrow_idx;
+  input wire [SK_NCOL*SK_U_W-1:0] wrow_u;
+  input wire [SK_UC_W-1:0] wrow_uc;
+  output wire [SK_NLANE*SK_ACC_W-1:0] lanes;
+  output wire [SK_NROW-1:0] vpar_fail;
+
+  genvar i;
+  genvar j;
+
+  // ===========================================================================
+  // Weight load delay
+  // ===========================================================================
+  // Column j loads its shadow row j cycles after the row arrives, matching
+  // the V skew along the row. A row may then be loaded in the same cycle as
+  // the swap of the block before it, never earlier.
+  reg  [SK_NLANE-1:1] load_valid_reg;
+  reg  [   ROW_W-1:0] load_idx_reg   [1:SK_NLANE-1];
+  wire [SK_NLANE-1:0] stage_valid;
+  wire [   ROW_W-1:0] stage_idx      [0:SK_NLANE-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load_valid_reg <= {(SK_NLANE - 1) {1'b0}};
+    end else begin
+      load_valid_reg <= stage_valid[SK_NLANE-2:0];
+    end
+  end
+
+  always @(posedge clk) begin : load_idx_shift
+    integer stage;
+
+    for (stage = 1; stage < SK_NLANE; stage = stage + 1) begin
+      load_idx_reg[stage] <= stage_idx[stage-1];
+    end
+  end
+
+  assign stage_valid  = {load_valid_reg, wrow_valid};
+  assign stage_idx[0] = wrow_idx;
+
+  generate
+    for (j = 1; j < SK_NLANE; j = j + 1) begin : g_stage
+      assign stage_idx[j] = load_idx_reg[j];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // V skew
+  // ===========================================================================
+  wire [SK_VE_W-1:0] row_v     [0:SK_NROW-1];
+  wire [SK_NROW-1:0] row_valid;
+  wire [SK_NROW-1:0] row_swap;
+
+  generate
+    for (i = 0; i < SK_NROW; i = i + 1) begin : g_skew
+      if (i == 0) begin : g_direct
+        assign row_v[i]     = in_v[i*SK_VE_W+:SK_VE_W];
+        assign row_valid[i] = in_valid;
+        assign row_swap[i]  = in_valid & in_swap;
+      end else begin : g_delay
+        reg [SK_VE_W-1:0] v_skew_reg     [0:i-1];
+        reg [      i-1:0] valid_skew_reg;
+        reg [      i-1:0] swap_skew_reg;
+
+        always @(posedge clk) begin : v_skew_shift
+          integer step;
+
+          v_skew_reg[0] <= in_v[i*SK_VE_W+:SK_VE_W];
+          for (step = 1; step < i; step = step + 1) begin
+            v_skew_reg[step] <= v_skew_reg[step-1];
+          end
+        end
+
+        always @(posedge clk) begin : tag_skew_shift
+          integer step;
+
+          if (rst) begin
+            valid_skew_reg <= {i{1'b0}};
+            swap_skew_reg  <= {i{1'b0}};
+          end else begin
+            valid_skew_reg[0] <= in_valid;
+            swap_skew_reg[0]  <= in_valid & in_swap;
+            for (step = 1; step < i; step = step + 1) begin
+              valid_skew_reg[step] <= valid_skew_reg[step-1];
+              swap_skew_reg[step]  <= swap_skew_reg[step-1];
+            end
+          end
+        end
+
+        assign row_v[i]     = v_skew_reg[i-1];
+        assign row_valid[i] = valid_skew_reg[i-1];
+        assign row_swap[i]  = swap_skew_reg[i-1];
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Column weight delay lines
+  // ===========================================================================
+  wire [SK_NCOL*SK_U_W-1:0] col_u_load;
+  wire [       SK_UC_W-1:0] col_uc_load;
+
+  generate
+    for (j = 0; j < SK_NLANE; j = j + 1) begin : g_wcol
+      localparam integer WEIGHT_W = (j < SK_NCOL) ? SK_U_W : SK_UC_W;
+
+      wire [WEIGHT_W-1:0] col_in;
+      wire [WEIGHT_W-1:0] col_delayed;
+
+      if (j == 0) begin : g_direct
+        assign col_delayed = col_in;
+      end else begin : g_delay
+        reg [WEIGHT_W-1:0] w_delay_reg[0:j-1];
+
+        always @(posedge clk) begin : w_delay_shift
+          integer step;
+
+          w_delay_reg[0] <= col_in;
+          for (step = 1; step < j; step = step + 1) begin
+            w_delay_reg[step] <= w_delay_reg[step-1];
+          end
+        end
+
+        assign col_delayed = w_delay_reg[j-1];
+      end
+
+      if (j < SK_NCOL) begin : g_data
+        assign col_in = wrow_u[j*SK_U_W+:SK_U_W];
+        assign col_u_load[j*SK_U_W+:SK_U_W] = col_delayed;
+      end else begin : g_sum
+        assign col_in = wrow_uc;
+        assign col_uc_load = col_delayed;
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // PE grid
+  // ===========================================================================
+  // psum_link[i][j] enters PE (i, j) from above; row SK_NROW holds the
+  // column outputs.
+  wire [SK_ACC_W-1:0] psum_link [  0:SK_NROW] [0:SK_NCOL];
+  wire [ SK_VE_W-1:0] v_end     [0:SK_NROW-1];
+  wire [ SK_NROW-1:0] valid_end;
+
+  generate
+    for (j = 0; j < SK_NLANE; j = j + 1) begin : g_top
+      assign psum_link[0][j] = {SK_ACC_W{1'b0}};
+    end
+
+    for (i = 0; i < SK_NROW; i = i + 1) begin : g_row
+      localparam [ROW_W-1:0] ROW_IDX = i;
+
+      wire [SK_VE_W-1:0] v_link     [0:SK_NLANE];
+      wire [ SK_NLANE:0] valid_link;
+      /* verilator lint_off UNUSEDSIGNAL */  // the swap tag leaves the checksum column unused
+      wire [ SK_NLANE:0] swap_link;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign v_link[0]     = row_v[i];
+      assign valid_link[0] = row_valid[i];
+      assign swap_link[0]  = row_swap[i];
+
+      for (j = 0; j < SK_NLANE; j = j + 1) begin : g_col
+        localparam integer WEIGHT_W = (j < SK_NCOL) ? SK_U_W : SK_UC_W;
+
+        wire                w_load;
+        wire [WEIGHT_W-1:0] col_load;
+
+        assign w_load = stage_valid[j] && (stage_idx[j] == ROW_IDX);
+
+        if (j < SK_NCOL) begin : g_data
+          assign col_load = col_u_load[j*SK_U_W+:SK_U_W];
+        end else begin : g_sum
+          assign col_load = col_uc_load;
+        end
+
+        sk_pe #(
+            .WEIGHT_W(WEIGHT_W)
+        ) u_pe (
+            .clk        (clk),
+            .rst        (rst),
+            .v_in       (v_link[j]),
+            .v_valid_in (valid_link[j]),
+            .v_swap_in  (swap_link[j]),
+            .w_load     (w_load),
+            .w_data     (col_load),
+            .psum_in    (psum_link[i][j]),
+            .v_out      (v_link[j+1]),
+            .v_valid_out(valid_link[j+1]),
+            .v_swap_out (swap_link[j+1]),
+            .psum_out   (psum_link[i+1][j])
+        );
+      end
+
+      assign v_end[i]     = v_link[SK_NLANE];
+      assign valid_end[i] = valid_link[SK_NLANE];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Deskew
+  // ===========================================================================
+  generate
+    for (j = 0; j < SK_NLANE; j = j + 1) begin : g_deskew
+      if (j == SK_NCOL) begin : g_direct
+        assign lanes[j*SK_ACC_W+:SK_ACC_W] = psum_link[SK_NROW][j];
+      end else begin : g_delay
+        reg [SK_ACC_W-1:0] lane_reg[0:SK_NCOL-j-1];
+
+        always @(posedge clk) begin : lane_shift
+          integer step;
+
+          lane_reg[0] <= psum_link[SK_NROW][j];
+          for (step = 1; step < SK_NCOL - j; step = step + 1) begin
+            lane_reg[step] <= lane_reg[step-1];
+          end
+        end
+
+        assign lanes[j*SK_ACC_W+:SK_ACC_W] = lane_reg[SK_NCOL-j-1];
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // V parity at the far end of each row
+  // ===========================================================================
+  // Row i is checked i cycles after row 0 and its flag is delayed by the
+  // remaining rows, so that all eight flags of one slot leave together.
+  generate
+    for (i = 0; i < SK_NROW; i = i + 1) begin : g_parity
+      reg [SK_NROW-1-i:0] fail_reg;
+
+      always @(posedge clk) begin : fail_shift
+        integer step;
+
+        if (rst) begin
+          fail_reg <= {(SK_NROW - i) {1'b0}};
+        end else begin
+          fail_reg[0] <= valid_end[i] & (^v_end[i]);
+          for (step = 1; step < SK_NROW - i; step = step + 1) begin
+            fail_reg[step] <= fail_reg[step-1];
+          end
+        end
+      end
+
+      assign vpar_fail[i] = fail_reg[SK_NROW-1-i];
+    end
+  endgenerate
+
+endmodule
