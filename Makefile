@@ -1,0 +1,69 @@
+# ---------------------------------------------------------------------------
+# Makefile : lint, elaboration and tests of Skoll-CNN
+# ---------------------------------------------------------------------------
+
+BUILD      ?= build
+JOBS       ?= 4
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+
+DENSE_F    := rtl/sk_dense.f
+RTL        := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(DENSE_F))
+CHECKERS   := $(wildcard rtl/chk/*.sv)
+VL_ROOT    := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+
+# ---------------------------------------------------------------------------
+# Top-level testbench
+# ---------------------------------------------------------------------------
+TB_TOP     := sk_tb_top
+TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/sk_tb.f
+TB_C       := dv/tb/sk_regs_dpi.c dv/model/sk_model.c dv/model/sk_model_dpi.c
+MODEL_C    := dv/model/sk_model.c dv/model/sk_model_dpi.c
+TB_DIR     := $(BUILD)/tb_dense
+TB_BIN     := $(TB_DIR)/V$(TB_TOP)
+VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+              -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
+
+# Top-level tests: name and seed; seeds have readable names in dv/tb
+TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid
+
+.PHONY: all lint elab test test-unit test-model test-top clean
+
+all: lint elab test
+
+# ---------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the dense build
+# ---------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(DENSE_F) --top-module sk_top
+	$(SLANG) -f $(DENSE_F) --top sk_top -q
+
+# ---------------------------------------------------------------------------
+# Elaboration: latches, combinational loops, undriven and multiply driven nets
+# ---------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)
+	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+test: test-model test-unit test-top
+
+test-model:
+	SK_BUILD=$(CURDIR)/$(BUILD)/model $(PYTHON) -m pytest -q dv/tests
+
+test-unit:
+	$(MAKE) -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=$(JOBS)
+
+$(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(DENSE_F)
+	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
+	  -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(MODEL_C) -o V$(TB_TOP)
+
+test-top: $(TB_BIN)
+	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

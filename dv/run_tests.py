@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+# ---------------------------------------------------------------------------
+# run_tests.py : runs top-level tests and prints the tally
+# ---------------------------------------------------------------------------
+"""Run the top-level testbench once per (test, seed) and tally the results.
+
+A run passes when the simulator exits 0 and prints the testbench's PASS line.
+Runs named in dv/known_issues.txt are reported but do not fail the tally.
+"""
+import argparse
+import pathlib
+import subprocess
+import sys
+import time
+
+# Seeds, by readable name
+SEEDS = {
+    "regs_reset": [("ash", 11)],
+    "desc_errors": [("birch", 23)],
+    "dense_random": [("cedar", 101), ("elm", 202), ("fir", 303), ("hazel", 404)],
+    "dense_target": [("juniper", 7)],
+    "reset_mid": [("larch", 59)],
+}
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def known_issues():
+    names = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition("|")
+        names[name.strip()] = reason.strip()
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--log-dir", required=True)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("tests", nargs="+")
+    args = parser.parse_args()
+
+    log_dir = pathlib.Path(args.log_dir)
+    log_dir.mkdir(parents=True, exist_ok=True)
+    known = known_issues()
+    passed = failed = known_failed = 0
+
+    for test in args.tests:
+        if test not in SEEDS:
+            print(f"FAIL {test}: no seed list")
+            failed += 1
+            continue
+        for seed_name, seed in SEEDS[test]:
+            run = f"{test}.{seed_name}"
+            log = log_dir / f"{run}.log"
+            start = time.time()
+            cmd = [args.bin, f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
+                   "+verilator+error+limit+1000", "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}"]
+            try:
+                proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                      timeout=args.timeout, text=True)
+                out, code = proc.stdout, proc.returncode
+            except subprocess.TimeoutExpired as exc:
+                out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
+            log.write_text(out)
+            ok = code == 0 and f"PASS {test}" in out
+            for line in out.splitlines():
+                if line.startswith("RESULT") or line.startswith("MEASURE"):
+                    print(f"  {run}: {line}")
+            verdict = "PASS" if ok else "FAIL"
+            print(f"{verdict} {run} ({time.time() - start:.0f} s, log {log})")
+            if ok:
+                passed += 1
+            elif run in known or test in known:
+                known_failed += 1
+                print(f"  known issue: {known.get(run, known.get(test))}")
+            else:
+                failed += 1
+                print("\n".join(out.splitlines()[-15:]))
+
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,43 @@
+# ---------------------------------------------------------------------------
+# Makefile : unit testbenches (SECDED, transform, cluster)
+# ---------------------------------------------------------------------------
+
+ROOT      := $(abspath ../..)
+BUILD     ?= $(ROOT)/build/unit
+JOBS      ?= 4
+VERILATOR ?= verilator
+VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
+
+# Seeds, by readable name
+SEED_OAK    := 1
+SEED_PINE   := 3
+SEED_ROWAN  := 7
+
+.PHONY: all secded xform cluster
+
+all: secded xform cluster
+
+# Each run must exit 0 and print its tally with no failure
+define run_unit
+	cd $(ROOT) && $(1) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
+	  grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]
+endef
+
+secded:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_secded -Mdir $(BUILD)/secded \
+	  rtl/sk_secded_enc.v rtl/sk_secded_dec.v dv/unit/secded/tb_secded_case.sv dv/unit/secded/tb_secded.sv
+	$(call run_unit,$(BUILD)/secded/Vtb_secded +verilator+seed+$(SEED_OAK),$(BUILD)/secded/oak)
+
+xform:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_xform -Mdir $(BUILD)/xform \
+	  -f dv/unit/xform/tb_xform.f
+	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/xform/oak)
+	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/xform/pine)
+
+cluster:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_cluster -Mdir $(BUILD)/cluster \
+	  rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_cluster.v \
+	  rtl/chk/sk_cluster_chk.sv dv/unit/cluster/tb_cluster.sv
+	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
+	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster/rowan)
