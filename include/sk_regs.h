@@ -55,6 +55,17 @@
 #define SK_ERRLOG_COUNT_MASK       0xFFu
 #define SK_ERRLOG_OVERFLOW         (1u << 8)
 
+#define SK_ERRLOG_TILE_X(d0)       ((d0) & 0xFFFu)
+#define SK_ERRLOG_TILE_Y(d0)       (((d0) >> 12) & 0xFFFu)
+#define SK_ERRLOG_SOURCE(d0)       (((d0) >> 24) & 0x1Fu)
+#define SK_ERRLOG_KIND(d0)         (((d0) >> 29) & 0x7u)
+
+#define SK_BUILD_FORMATS(b)        ((b) & 0xFu)
+#define SK_BUILD_OPS(b)            (((b) >> 4) & 0xFu)
+#define SK_BUILD_ACT_LOG2(b)       (((b) >> 8) & 0xFFu)
+#define SK_BUILD_WT_LOG2(b)        (((b) >> 16) & 0xFFu)
+#define SK_BUILD_ARRAYS(b)         (((b) >> 24) & 0xFFu)
+
 #define SK_TIMEOUT_RESET           0x00010000u
 
 /* ---------------------------------------------------------------- */

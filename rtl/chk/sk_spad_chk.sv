@@ -1,0 +1,190 @@
+// ---------------------------------------------------------------------------
+// sk_spad_chk.sv : scratchpad request and report assertions
+// ---------------------------------------------------------------------------
+module sk_spad_chk (
+    clk,
+    rst,
+    act_wr_en,
+    act_wr_half,
+    act_rd_en,
+    act_rd_half,
+    vb_wr_en,
+    vb_wr_half,
+    vb_rd_en,
+    vb_rd_half,
+    wt_wr_en,
+    wt_wr_half,
+    wt_rd_en,
+    wt_rd_half,
+    par_wr_en,
+    par_wr_half,
+    par_rd_en,
+    par_rd_half,
+    acc_rd_en,
+    acc_rd_half,
+    dacc_rd_en,
+    dacc_rd_half,
+    stg_wr_en,
+    stg_wr_half,
+    stg_ck_rd_en,
+    stg_ck_rd_half,
+    stg_rd_en,
+    stg_rd_half,
+    stg_ck_rd_dbe,
+    corr_inc,
+    sp_err_valid,
+    sp_err_src,
+    sp_err_half
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, each unit uses a subset
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst;
+  input logic [SK_ACT_BANKS-1:0] act_wr_en;
+  input logic act_wr_half;
+  input logic [SK_ACT_BANKS-1:0] act_rd_en;
+  input logic act_rd_half;
+  input logic vb_wr_en;
+  input logic vb_wr_half;
+  input logic vb_rd_en;
+  input logic vb_rd_half;
+  input logic wt_wr_en;
+  input logic wt_wr_half;
+  input logic wt_rd_en;
+  input logic wt_rd_half;
+  input logic par_wr_en;
+  input logic par_wr_half;
+  input logic par_rd_en;
+  input logic par_rd_half;
+  input logic acc_rd_en;
+  input logic acc_rd_half;
+  input logic dacc_rd_en;
+  input logic dacc_rd_half;
+  input logic stg_wr_en;
+  input logic stg_wr_half;
+  input logic stg_ck_rd_en;
+  input logic stg_ck_rd_half;
+  input logic stg_rd_en;
+  input logic stg_rd_half;
+  input logic stg_ck_rd_dbe;
+  input logic [4:0] corr_inc;
+  input logic sp_err_valid;
+  input logic [SK_SRC_W-1:0] sp_err_src;
+  input logic sp_err_half;
+
+  // =========================================================================
+  // One request per half and cycle
+  // =========================================================================
+  a_act_half :
+  assert property (@(posedge clk) disable iff (rst)
+    |act_wr_en && |act_rd_en |-> act_wr_half != act_rd_half);
+
+  a_vb_half :
+  assert property (@(posedge clk) disable iff (rst)
+    vb_wr_en && vb_rd_en |-> vb_wr_half != vb_rd_half);
+
+  a_wt_half :
+  assert property (@(posedge clk) disable iff (rst)
+    wt_wr_en && wt_rd_en |-> wt_wr_half != wt_rd_half);
+
+  a_par_half :
+  assert property (@(posedge clk) disable iff (rst)
+    par_wr_en && par_rd_en |-> par_wr_half != par_rd_half);
+
+  a_acc_read_half :
+  assert property (@(posedge clk) disable iff (rst)
+    acc_rd_en && dacc_rd_en |-> acc_rd_half != dacc_rd_half);
+
+  a_stg_wr_ck :
+  assert property (@(posedge clk) disable iff (rst)
+    stg_wr_en && stg_ck_rd_en |-> stg_wr_half != stg_ck_rd_half);
+
+  a_stg_wr_rd :
+  assert property (@(posedge clk) disable iff (rst)
+    stg_wr_en && stg_rd_en |-> stg_wr_half != stg_rd_half);
+
+  a_stg_ck_rd :
+  assert property (@(posedge clk) disable iff (rst)
+    stg_ck_rd_en && stg_rd_en |-> stg_ck_rd_half != stg_rd_half);
+
+  // =========================================================================
+  // Reports
+  // =========================================================================
+  // Double errors come only with read data, two cycles after the request
+  logic [1:0] any_read_pipe;
+  logic [1:0] ck_read_pipe;
+  logic [1:0] corr_read_pipe;
+
+  wire any_read = |act_rd_en | vb_rd_en | wt_rd_en | par_rd_en | acc_rd_en | dacc_rd_en | stg_rd_en;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      any_read_pipe  <= 2'b00;
+      ck_read_pipe   <= 2'b00;
+      corr_read_pipe <= 2'b00;
+    end else begin
+      any_read_pipe  <= {any_read_pipe[0], any_read};
+      ck_read_pipe   <= {ck_read_pipe[0], stg_ck_rd_en};
+      corr_read_pipe <= {corr_read_pipe[0], any_read_pipe[1] | ck_read_pipe[1]};
+    end
+  end
+
+  a_err_with_data :
+  assert property (@(posedge clk) disable iff (rst) sp_err_valid |-> any_read_pipe[1]);
+
+  a_ck_dbe_with_read :
+  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_dbe |-> ck_read_pipe[1]);
+
+  a_corr_with_data :
+  assert property (@(posedge clk) disable iff (rst) corr_inc != 5'd0 |-> corr_read_pipe[1]);
+
+  a_err_src :
+  assert property (@(posedge clk) disable iff (rst)
+    sp_err_valid |-> sp_err_src inside {SK_SRC_ACT_RAM, SK_SRC_V_RAM, SK_SRC_WT_RAM,
+                                        SK_SRC_ACC_RAM, SK_SRC_STG_RAM, SK_SRC_PAR_RAM});
+
+  a_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {sp_err_valid, sp_err_half, stg_ck_rd_dbe, corr_inc}
+  ));
+
+endmodule
+
+bind sk_spad sk_spad_chk u_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .act_wr_en     (act_wr_en),
+    .act_wr_half   (act_wr_half),
+    .act_rd_en     (act_rd_en),
+    .act_rd_half   (act_rd_half),
+    .vb_wr_en      (vb_wr_en),
+    .vb_wr_half    (vb_wr_half),
+    .vb_rd_en      (vb_rd_en),
+    .vb_rd_half    (vb_rd_half),
+    .wt_wr_en      (wt_wr_en),
+    .wt_wr_half    (wt_wr_half),
+    .wt_rd_en      (wt_rd_en),
+    .wt_rd_half    (wt_rd_half),
+    .par_wr_en     (par_wr_en),
+    .par_wr_half   (par_wr_half),
+    .par_rd_en     (par_rd_en),
+    .par_rd_half   (par_rd_half),
+    .acc_rd_en     (acc_rd_en),
+    .acc_rd_half   (acc_rd_half),
+    .dacc_rd_en    (dacc_rd_en),
+    .dacc_rd_half  (dacc_rd_half),
+    .stg_wr_en     (stg_wr_en),
+    .stg_wr_half   (stg_wr_half),
+    .stg_ck_rd_en  (stg_ck_rd_en),
+    .stg_ck_rd_half(stg_ck_rd_half),
+    .stg_rd_en     (stg_rd_en),
+    .stg_rd_half   (stg_rd_half),
+    .stg_ck_rd_dbe (stg_ck_rd_dbe),
+    .corr_inc      (corr_inc),
+    .sp_err_valid  (sp_err_valid),
+    .sp_err_src    (sp_err_src),
+    .sp_err_half   (sp_err_half)
+);

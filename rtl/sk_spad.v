@@ -1,0 +1,814 @@
+// ---------------------------------------------------------------------------
+// sk_spad.v : scratchpad RAMs with SECDED and error reports
+// ---------------------------------------------------------------------------
+module sk_spad (
+    clk,
+    rst,
+    act_wr_en,
+    act_wr_half,
+    act_wr_addr,
+    act_wr_data,
+    act_rd_en,
+    act_rd_half,
+    act_rd_addr,
+    act_rd_data,
+    vb_wr_en,
+    vb_wr_half,
+    vb_wr_addr,
+    vb_wr_data,
+    vb_rd_en,
+    vb_rd_half,
+    vb_rd_addr,
+    vb_rd_data,
+    wt_wr_en,
+    wt_wr_half,
+    wt_wr_row,
+    wt_wr_data,
+    wt_rd_en,
+    wt_rd_half,
+    wt_rd_row,
+    wt_rd_data,
+    par_wr_en,
+    par_wr_half,
+    par_wr_addr,
+    par_wr_data,
+    par_rd_en,
+    par_rd_half,
+    par_rd_addr,
+    par_rd_data,
+    acc_rd_en,
+    acc_rd_half,
+    acc_rd_addr,
+    acc_rd_data,
+    acc_wr_en,
+    acc_wr_half,
+    acc_wr_addr,
+    acc_wr_data,
+    dacc_rd_en,
+    dacc_rd_half,
+    dacc_rd_addr,
+    dacc_rd_data,
+    stg_wr_en,
+    stg_wr_half,
+    stg_wr_addr,
+    stg_wr_data,
+    stg_ck_rd_en,
+    stg_ck_rd_half,
+    stg_ck_rd_addr,
+    stg_ck_rd_dbe,
+    stg_rd_en,
+    stg_rd_half,
+    stg_rd_addr,
+    stg_rd_data,
+    corr_inc,
+    sp_err_valid,
+    sp_err_src,
+    sp_err_half,
+    sp_err_addr
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, each unit uses a subset
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst;
+
+  // Activation
+  input wire [SK_ACT_BANKS-1:0] act_wr_en;
+  input wire act_wr_half;
+  input wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_wr_addr;
+  input wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_wr_data;
+  input wire [SK_ACT_BANKS-1:0] act_rd_en;
+  input wire act_rd_half;
+  input wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
+  output wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+
+  // V buffer
+  input wire vb_wr_en;
+  input wire vb_wr_half;
+  input wire [SK_VB_AW-1:0] vb_wr_addr;
+  input wire [SK_NARR*SK_VB_DW-1:0] vb_wr_data;
+  input wire vb_rd_en;
+  input wire vb_rd_half;
+  input wire [SK_VB_AW-1:0] vb_rd_addr;
+  output wire [SK_NARR*SK_VB_DW-1:0] vb_rd_data;
+
+  // Weight store
+  input wire wt_wr_en;
+  input wire wt_wr_half;
+  input wire [SK_WT_AW-1:0] wt_wr_row;
+  input wire [SK_WT_DW-1:0] wt_wr_data;
+  input wire wt_rd_en;
+  input wire wt_rd_half;
+  input wire [SK_WT_AW-1:0] wt_rd_row;
+  output wire [SK_WT_DW-1:0] wt_rd_data;
+
+  // Parameters
+  input wire par_wr_en;
+  input wire par_wr_half;
+  input wire [SK_PAR_AW-1:0] par_wr_addr;
+  input wire [SK_PAR_DW-1:0] par_wr_data;
+  input wire par_rd_en;
+  input wire par_rd_half;
+  input wire [SK_PAR_AW-1:0] par_rd_addr;
+  output wire [SK_PAR_DW-1:0] par_rd_data;
+
+  // Accumulator
+  input wire acc_rd_en;
+  input wire acc_rd_half;
+  input wire [SK_ACCB_AW-1:0] acc_rd_addr;
+  output wire [SK_NARR*SK_ACCB_DW-1:0] acc_rd_data;
+  input wire acc_wr_en;
+  input wire acc_wr_half;
+  input wire [SK_ACCB_AW-1:0] acc_wr_addr;
+  input wire [SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
+  input wire dacc_rd_en;
+  input wire dacc_rd_half;
+  input wire [SK_ACCB_AW-1:0] dacc_rd_addr;
+  output wire [SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+
+  // Staging
+  input wire stg_wr_en;
+  input wire stg_wr_half;
+  input wire [SK_STG_AW-1:0] stg_wr_addr;
+  input wire [SK_STG_DW-1:0] stg_wr_data;
+  input wire stg_ck_rd_en;
+  input wire stg_ck_rd_half;
+  input wire [SK_STG_AW-1:0] stg_ck_rd_addr;
+  output wire stg_ck_rd_dbe;
+  input wire stg_rd_en;
+  input wire stg_rd_half;
+  input wire [SK_STG_AW-1:0] stg_rd_addr;
+  output wire [SK_STG_DW-1:0] stg_rd_data;
+
+  // Error reports
+  output wire [4:0] corr_inc;
+  output wire sp_err_valid;
+  output wire [SK_SRC_W-1:0] sp_err_src;
+  output wire sp_err_half;
+  output wire [31:0] sp_err_addr;
+
+  function integer check_bits;
+    input integer width;
+    begin
+      if (width <= 4) check_bits = 4;
+      else if (width <= 11) check_bits = 5;
+      else if (width <= 26) check_bits = 6;
+      else if (width <= 57) check_bits = 7;
+      else if (width <= 120) check_bits = 8;
+      else if (width <= 247) check_bits = 9;
+      else check_bits = 10;
+    end
+  endfunction
+
+  // Lowest set flag of up to 16
+  function [3:0] first_set;
+    input [15:0] flags;
+    integer index;
+    begin
+      first_set = 4'd0;
+      for (index = 15; index >= 0; index = index - 1) begin
+        if (flags[index]) first_set = index[3:0];
+      end
+    end
+  endfunction
+
+  // =========================================================================
+  // Word formats
+  // =========================================================================
+  localparam integer ACT_CW = SK_ACT_DW + check_bits(SK_ACT_DW);
+  localparam integer VB_CW = SK_VB_DW + check_bits(SK_VB_DW);
+
+  localparam integer WT_LANE_DW = 64;
+  localparam integer WT_LANES = SK_WT_DW / WT_LANE_DW;
+  localparam integer WT_CW = WT_LANES * (WT_LANE_DW + check_bits(WT_LANE_DW));
+
+  localparam integer PAR_LANES = SK_NCOL;
+  localparam integer PAR_CW = PAR_LANES * (SK_PARAM_W + check_bits(SK_PARAM_W));
+
+  localparam integer ACC_CODES = SK_NLANE + 1;
+  localparam integer ACC_LANE_CW = SK_ACC_W + check_bits(SK_ACC_W);
+  localparam integer ACC_CNT_CW = SK_CNT_W + check_bits(SK_CNT_W);
+  localparam integer ACC_CW = SK_NLANE * ACC_LANE_CW + ACC_CNT_CW;
+
+  localparam integer STG_LANE_DW = 64;
+  localparam integer STG_LANES = SK_STG_DW / STG_LANE_DW;
+  localparam integer STG_CW = STG_LANES * (STG_LANE_DW + check_bits(STG_LANE_DW));
+
+  localparam integer ACT_DEPTH = 1 << SK_ACT_AW;
+  localparam integer VB_DEPTH = 1 << SK_VB_AW;
+  localparam integer WT_DEPTH = 1 << SK_WT_AW;
+  localparam integer PAR_DEPTH = 1 << SK_PAR_AW;
+  localparam integer ACCB_DEPTH = 1 << SK_ACCB_AW;
+  localparam integer STG_DEPTH = 1 << SK_STG_AW;
+
+  genvar b;
+
+  // RAM arrays, where a testbench can flip stored bits (b bank or array, h
+  // half). Codeword n of a word sits at [n x its width +: its width] as
+  // {check, data}.
+  //   g_act[b].u_bank.g_one_port.g_half[h].u_ram.mem   1 x 72 bits
+  //   g_vb[b].u_bank.g_one_port.g_half[h].u_ram.mem    1 x 104 bits
+  //   u_wt.g_one_port.g_half[h].u_ram.mem              9 x 72 bits
+  //   u_par.g_one_port.g_half[h].u_ram.mem             8 x 78 bits
+  //   g_acc[b].u_bank.g_two_port.g_half[h].u_ram.mem   9 x 39 + 14 bits
+  //   u_stg.g_one_port.g_half[h].u_ram.mem             4 x 72 bits
+
+  // =========================================================================
+  // Activation banks
+  // =========================================================================
+  wire [SK_ACT_BANKS-1:0] act_dec_dbe;
+  wire [SK_ACT_BANKS-1:0] act_dec_half;
+  wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_dec_addr;
+  wire [SK_ACT_BANKS-1:0] act_sbe;
+
+  generate
+    for (b = 0; b < SK_ACT_BANKS; b = b + 1) begin : g_act
+      wire [2*ACT_CW-1:0] code;
+      wire                port_dbe_unused;
+
+      sk_spad_bank #(
+          .LANES   (1),
+          .LANE_DW (SK_ACT_DW),
+          .TAIL_DW (0),
+          .DW      (SK_ACT_DW),
+          .CW      (ACT_CW),
+          .AW      (SK_ACT_AW),
+          .DEPTH   (ACT_DEPTH),
+          .TWO_PORT(0)
+      ) u_bank (
+          .clk    (clk),
+          .rst    (rst),
+          .wr_en  (act_wr_en[b]),
+          .wr_half(act_wr_half),
+          .wr_addr(act_wr_addr[b*SK_ACT_AW+:SK_ACT_AW]),
+          .wr_data(act_wr_data[b*SK_ACT_DW+:SK_ACT_DW]),
+          .rd_en  ({act_rd_en[b] & act_rd_half, act_rd_en[b] & ~act_rd_half}),
+          .rd_addr({2{act_rd_addr[b*SK_ACT_AW+:SK_ACT_AW]}}),
+          .rd_code(code)
+      );
+
+      sk_spad_port #(
+          .LANES    (1),
+          .LANE_DW  (SK_ACT_DW),
+          .TAIL_DW  (0),
+          .DW       (SK_ACT_DW),
+          .CW       (ACT_CW),
+          .NCODE    (1),
+          .AW       (SK_ACT_AW),
+          .ZERO_IDLE(1)
+      ) u_port (
+          .clk     (clk),
+          .rst     (rst),
+          .req_en  (act_rd_en[b]),
+          .req_half(act_rd_half),
+          .req_addr(act_rd_addr[b*SK_ACT_AW+:SK_ACT_AW]),
+          .code    (code),
+          .dec_dbe (act_dec_dbe[b]),
+          .dec_half(act_dec_half[b]),
+          .dec_addr(act_dec_addr[b*SK_ACT_AW+:SK_ACT_AW]),
+          .data    (act_rd_data[b*SK_ACT_DW+:SK_ACT_DW]),
+          .sbe     (act_sbe[b]),
+          .dbe     (port_dbe_unused)
+      );
+    end
+  endgenerate
+
+  // =========================================================================
+  // V buffer
+  // =========================================================================
+  wire [SK_NARR-1:0] vb_dec_dbe;
+  wire [SK_NARR-1:0] vb_dec_half;
+  wire [SK_NARR*SK_VB_AW-1:0] vb_dec_addr;
+  wire [SK_NARR-1:0] vb_sbe;
+
+  generate
+    for (b = 0; b < SK_NARR; b = b + 1) begin : g_vb
+      wire [2*VB_CW-1:0] code;
+      wire               port_dbe_unused;
+
+      sk_spad_bank #(
+          .LANES   (1),
+          .LANE_DW (SK_VB_DW),
+          .TAIL_DW (0),
+          .DW      (SK_VB_DW),
+          .CW      (VB_CW),
+          .AW      (SK_VB_AW),
+          .DEPTH   (VB_DEPTH),
+          .TWO_PORT(0)
+      ) u_bank (
+          .clk    (clk),
+          .rst    (rst),
+          .wr_en  (vb_wr_en),
+          .wr_half(vb_wr_half),
+          .wr_addr(vb_wr_addr),
+          .wr_data(vb_wr_data[b*SK_VB_DW+:SK_VB_DW]),
+          .rd_en  ({vb_rd_en & vb_rd_half, vb_rd_en & ~vb_rd_half}),
+          .rd_addr({2{vb_rd_addr}}),
+          .rd_code(code)
+      );
+
+      sk_spad_port #(
+          .LANES    (1),
+          .LANE_DW  (SK_VB_DW),
+          .TAIL_DW  (0),
+          .DW       (SK_VB_DW),
+          .CW       (VB_CW),
+          .NCODE    (1),
+          .AW       (SK_VB_AW),
+          .ZERO_IDLE(0)
+      ) u_port (
+          .clk     (clk),
+          .rst     (rst),
+          .req_en  (vb_rd_en),
+          .req_half(vb_rd_half),
+          .req_addr(vb_rd_addr),
+          .code    (code),
+          .dec_dbe (vb_dec_dbe[b]),
+          .dec_half(vb_dec_half[b]),
+          .dec_addr(vb_dec_addr[b*SK_VB_AW+:SK_VB_AW]),
+          .data    (vb_rd_data[b*SK_VB_DW+:SK_VB_DW]),
+          .sbe     (vb_sbe[b]),
+          .dbe     (port_dbe_unused)
+      );
+    end
+  endgenerate
+
+  // =========================================================================
+  // Weight store
+  // =========================================================================
+  wire [2*WT_CW-1:0] wt_code;
+  wire [WT_LANES-1:0] wt_dec_dbe;
+  wire wt_dec_half;
+  wire [SK_WT_AW-1:0] wt_dec_addr;
+  wire [WT_LANES-1:0] wt_sbe;
+  wire wt_dbe_unused;
+
+  sk_spad_bank #(
+      .LANES   (WT_LANES),
+      .LANE_DW (WT_LANE_DW),
+      .TAIL_DW (0),
+      .DW      (SK_WT_DW),
+      .CW      (WT_CW),
+      .AW      (SK_WT_AW),
+      .DEPTH   (WT_DEPTH),
+      .TWO_PORT(0)
+  ) u_wt (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (wt_wr_en),
+      .wr_half(wt_wr_half),
+      .wr_addr(wt_wr_row),
+      .wr_data(wt_wr_data),
+      .rd_en  ({wt_rd_en & wt_rd_half, wt_rd_en & ~wt_rd_half}),
+      .rd_addr({2{wt_rd_row}}),
+      .rd_code(wt_code)
+  );
+
+  sk_spad_port #(
+      .LANES    (WT_LANES),
+      .LANE_DW  (WT_LANE_DW),
+      .TAIL_DW  (0),
+      .DW       (SK_WT_DW),
+      .CW       (WT_CW),
+      .NCODE    (WT_LANES),
+      .AW       (SK_WT_AW),
+      .ZERO_IDLE(0)
+  ) u_wt_port (
+      .clk     (clk),
+      .rst     (rst),
+      .req_en  (wt_rd_en),
+      .req_half(wt_rd_half),
+      .req_addr(wt_rd_row),
+      .code    (wt_code),
+      .dec_dbe (wt_dec_dbe),
+      .dec_half(wt_dec_half),
+      .dec_addr(wt_dec_addr),
+      .data    (wt_rd_data),
+      .sbe     (wt_sbe),
+      .dbe     (wt_dbe_unused)
+  );
+
+  // =========================================================================
+  // Parameters
+  // =========================================================================
+  wire [2*PAR_CW-1:0] par_code;
+  wire [PAR_LANES-1:0] par_dec_dbe;
+  wire par_dec_half;
+  wire [SK_PAR_AW-1:0] par_dec_addr;
+  wire [PAR_LANES-1:0] par_sbe;
+  wire par_dbe_unused;
+
+  sk_spad_bank #(
+      .LANES   (PAR_LANES),
+      .LANE_DW (SK_PARAM_W),
+      .TAIL_DW (0),
+      .DW      (SK_PAR_DW),
+      .CW      (PAR_CW),
+      .AW      (SK_PAR_AW),
+      .DEPTH   (PAR_DEPTH),
+      .TWO_PORT(0)
+  ) u_par (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (par_wr_en),
+      .wr_half(par_wr_half),
+      .wr_addr(par_wr_addr),
+      .wr_data(par_wr_data),
+      .rd_en  ({par_rd_en & par_rd_half, par_rd_en & ~par_rd_half}),
+      .rd_addr({2{par_rd_addr}}),
+      .rd_code(par_code)
+  );
+
+  sk_spad_port #(
+      .LANES    (PAR_LANES),
+      .LANE_DW  (SK_PARAM_W),
+      .TAIL_DW  (0),
+      .DW       (SK_PAR_DW),
+      .CW       (PAR_CW),
+      .NCODE    (PAR_LANES),
+      .AW       (SK_PAR_AW),
+      .ZERO_IDLE(0)
+  ) u_par_port (
+      .clk     (clk),
+      .rst     (rst),
+      .req_en  (par_rd_en),
+      .req_half(par_rd_half),
+      .req_addr(par_rd_addr),
+      .code    (par_code),
+      .dec_dbe (par_dec_dbe),
+      .dec_half(par_dec_half),
+      .dec_addr(par_dec_addr),
+      .data    (par_rd_data),
+      .sbe     (par_sbe),
+      .dbe     (par_dbe_unused)
+  );
+
+  // =========================================================================
+  // Accumulator
+  // =========================================================================
+  // The accumulate port takes a half when it names it; the drain port gets
+  // the half otherwise.
+  wire [1:0] acc_take = {acc_rd_en & acc_rd_half, acc_rd_en & ~acc_rd_half};
+  wire [1:0] dacc_take = {dacc_rd_en & dacc_rd_half, dacc_rd_en & ~dacc_rd_half} & ~acc_take;
+  wire [1:0] acc_half_rd = acc_take | dacc_take;
+  wire [2*SK_ACCB_AW-1:0] acc_half_addr = {
+    acc_take[1] ? acc_rd_addr : dacc_rd_addr, acc_take[0] ? acc_rd_addr : dacc_rd_addr
+  };
+
+  wire [SK_NARR*ACC_CODES-1:0] acc_dec_dbe;
+  wire [SK_NARR-1:0] acc_dec_half;
+  wire [SK_NARR*SK_ACCB_AW-1:0] acc_dec_addr;
+  wire [SK_NARR*ACC_CODES-1:0] acc_sbe;
+  wire [SK_NARR*ACC_CODES-1:0] dacc_dec_dbe;
+  wire [SK_NARR-1:0] dacc_dec_half;
+  wire [SK_NARR*SK_ACCB_AW-1:0] dacc_dec_addr;
+  wire [SK_NARR*ACC_CODES-1:0] dacc_sbe;
+
+  generate
+    for (b = 0; b < SK_NARR; b = b + 1) begin : g_acc
+      wire [2*ACC_CW-1:0] code;
+      wire                acc_dbe_unused;
+      wire                dacc_dbe_unused;
+
+      sk_spad_bank #(
+          .LANES   (SK_NLANE),
+          .LANE_DW (SK_ACC_W),
+          .TAIL_DW (SK_CNT_W),
+          .DW      (SK_ACCB_DW),
+          .CW      (ACC_CW),
+          .AW      (SK_ACCB_AW),
+          .DEPTH   (ACCB_DEPTH),
+          .TWO_PORT(1)
+      ) u_bank (
+          .clk    (clk),
+          .rst    (rst),
+          .wr_en  (acc_wr_en),
+          .wr_half(acc_wr_half),
+          .wr_addr(acc_wr_addr),
+          .wr_data(acc_wr_data[b*SK_ACCB_DW+:SK_ACCB_DW]),
+          .rd_en  (acc_half_rd),
+          .rd_addr(acc_half_addr),
+          .rd_code(code)
+      );
+
+      sk_spad_port #(
+          .LANES    (SK_NLANE),
+          .LANE_DW  (SK_ACC_W),
+          .TAIL_DW  (SK_CNT_W),
+          .DW       (SK_ACCB_DW),
+          .CW       (ACC_CW),
+          .NCODE    (ACC_CODES),
+          .AW       (SK_ACCB_AW),
+          .ZERO_IDLE(0)
+      ) u_acc_port (
+          .clk     (clk),
+          .rst     (rst),
+          .req_en  (acc_rd_en),
+          .req_half(acc_rd_half),
+          .req_addr(acc_rd_addr),
+          .code    (code),
+          .dec_dbe (acc_dec_dbe[b*ACC_CODES+:ACC_CODES]),
+          .dec_half(acc_dec_half[b]),
+          .dec_addr(acc_dec_addr[b*SK_ACCB_AW+:SK_ACCB_AW]),
+          .data    (acc_rd_data[b*SK_ACCB_DW+:SK_ACCB_DW]),
+          .sbe     (acc_sbe[b*ACC_CODES+:ACC_CODES]),
+          .dbe     (acc_dbe_unused)
+      );
+
+      sk_spad_port #(
+          .LANES    (SK_NLANE),
+          .LANE_DW  (SK_ACC_W),
+          .TAIL_DW  (SK_CNT_W),
+          .DW       (SK_ACCB_DW),
+          .CW       (ACC_CW),
+          .NCODE    (ACC_CODES),
+          .AW       (SK_ACCB_AW),
+          .ZERO_IDLE(0)
+      ) u_dacc_port (
+          .clk     (clk),
+          .rst     (rst),
+          .req_en  (dacc_rd_en),
+          .req_half(dacc_rd_half),
+          .req_addr(dacc_rd_addr),
+          .code    (code),
+          .dec_dbe (dacc_dec_dbe[b*ACC_CODES+:ACC_CODES]),
+          .dec_half(dacc_dec_half[b]),
+          .dec_addr(dacc_dec_addr[b*SK_ACCB_AW+:SK_ACCB_AW]),
+          .data    (dacc_rd_data[b*SK_ACCB_DW+:SK_ACCB_DW]),
+          .sbe     (dacc_sbe[b*ACC_CODES+:ACC_CODES]),
+          .dbe     (dacc_dbe_unused)
+      );
+    end
+  endgenerate
+
+  // =========================================================================
+  // Staging
+  // =========================================================================
+  // The check port and the write-out port never share a half; the check
+  // port takes it if they do.
+  wire [1:0] ck_take = {stg_ck_rd_en & stg_ck_rd_half, stg_ck_rd_en & ~stg_ck_rd_half};
+  wire [1:0] out_take = {stg_rd_en & stg_rd_half, stg_rd_en & ~stg_rd_half} & ~ck_take;
+  wire [1:0] stg_half_rd = ck_take | out_take;
+  wire [2*SK_STG_AW-1:0] stg_half_addr = {
+    ck_take[1] ? stg_ck_rd_addr : stg_rd_addr, ck_take[0] ? stg_ck_rd_addr : stg_rd_addr
+  };
+
+  wire [2*STG_CW-1:0] stg_code;
+  wire [STG_LANES-1:0] stg_dec_dbe;
+  wire stg_dec_half;
+  wire [SK_STG_AW-1:0] stg_dec_addr;
+  wire [STG_LANES-1:0] stg_sbe;
+  wire stg_dbe_unused;
+  wire [STG_LANES-1:0] ck_dec_dbe_unused;
+  wire ck_dec_half_unused;
+  wire [SK_STG_AW-1:0] ck_dec_addr_unused;
+  wire [SK_STG_DW-1:0] ck_data_unused;
+  wire [STG_LANES-1:0] ck_sbe;
+
+  sk_spad_bank #(
+      .LANES   (STG_LANES),
+      .LANE_DW (STG_LANE_DW),
+      .TAIL_DW (0),
+      .DW      (SK_STG_DW),
+      .CW      (STG_CW),
+      .AW      (SK_STG_AW),
+      .DEPTH   (STG_DEPTH),
+      .TWO_PORT(0)
+  ) u_stg (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (stg_wr_en),
+      .wr_half(stg_wr_half),
+      .wr_addr(stg_wr_addr),
+      .wr_data(stg_wr_data),
+      .rd_en  (stg_half_rd),
+      .rd_addr(stg_half_addr),
+      .rd_code(stg_code)
+  );
+
+  sk_spad_port #(
+      .LANES    (STG_LANES),
+      .LANE_DW  (STG_LANE_DW),
+      .TAIL_DW  (0),
+      .DW       (SK_STG_DW),
+      .CW       (STG_CW),
+      .NCODE    (STG_LANES),
+      .AW       (SK_STG_AW),
+      .ZERO_IDLE(0)
+  ) u_stg_port (
+      .clk     (clk),
+      .rst     (rst),
+      .req_en  (stg_rd_en),
+      .req_half(stg_rd_half),
+      .req_addr(stg_rd_addr),
+      .code    (stg_code),
+      .dec_dbe (stg_dec_dbe),
+      .dec_half(stg_dec_half),
+      .dec_addr(stg_dec_addr),
+      .data    (stg_rd_data),
+      .sbe     (stg_sbe),
+      .dbe     (stg_dbe_unused)
+  );
+
+  // Check reads return only the double error flag
+  sk_spad_port #(
+      .LANES    (STG_LANES),
+      .LANE_DW  (STG_LANE_DW),
+      .TAIL_DW  (0),
+      .DW       (SK_STG_DW),
+      .CW       (STG_CW),
+      .NCODE    (STG_LANES),
+      .AW       (SK_STG_AW),
+      .ZERO_IDLE(0)
+  ) u_stg_ck_port (
+      .clk     (clk),
+      .rst     (rst),
+      .req_en  (stg_ck_rd_en),
+      .req_half(stg_ck_rd_half),
+      .req_addr(stg_ck_rd_addr),
+      .code    (stg_code),
+      .dec_dbe (ck_dec_dbe_unused),
+      .dec_half(ck_dec_half_unused),
+      .dec_addr(ck_dec_addr_unused),
+      .data    (ck_data_unused),
+      .sbe     (ck_sbe),
+      .dbe     (stg_ck_rd_dbe)
+  );
+
+  // =========================================================================
+  // Double error report
+  // =========================================================================
+  // Sources in priority order: activation, V, weight, accumulate port, drain
+  // port, staging write-out port, parameters. The address word holds the
+  // bank or array in bits 31:24, the codeword in bits 23:16 and the word
+  // address below.
+  reg [3:0] act_first;
+  reg [3:0] vb_first;
+  reg [3:0] wt_first;
+  reg [3:0] par_first;
+  reg [3:0] stg_first;
+  reg [SK_NARR-1:0] acc_any;
+  reg [SK_NARR*4-1:0] acc_lane;
+  reg [SK_NARR-1:0] dacc_any;
+  reg [SK_NARR*4-1:0] dacc_lane;
+  reg [3:0] acc_first;
+  reg [3:0] dacc_first;
+
+  always @* begin : p_first_dbe
+    integer array;
+    act_first = first_set(act_dec_dbe);
+    vb_first  = first_set(vb_dec_dbe);
+    wt_first  = first_set({{(16 - WT_LANES) {1'b0}}, wt_dec_dbe});
+    par_first = first_set({{(16 - PAR_LANES) {1'b0}}, par_dec_dbe});
+    stg_first = first_set({{(16 - STG_LANES) {1'b0}}, stg_dec_dbe});
+    for (array = 0; array < SK_NARR; array = array + 1) begin
+      acc_any[array] = |acc_dec_dbe[array*ACC_CODES+:ACC_CODES];
+      acc_lane[array*4+:4] =
+          first_set({{(16 - ACC_CODES) {1'b0}}, acc_dec_dbe[array*ACC_CODES+:ACC_CODES]});
+      dacc_any[array] = |dacc_dec_dbe[array*ACC_CODES+:ACC_CODES];
+      dacc_lane[array*4+:4] =
+          first_set({{(16 - ACC_CODES) {1'b0}}, dacc_dec_dbe[array*ACC_CODES+:ACC_CODES]});
+    end
+    acc_first  = first_set(acc_any);
+    dacc_first = first_set(dacc_any);
+  end
+
+  reg                err_valid_next;
+  reg [SK_SRC_W-1:0] err_src_next;
+  reg                err_half_next;
+  reg [         7:0] err_bank_next;
+  reg [         7:0] err_code_next;
+  reg [        15:0] err_word_next;
+
+  always @* begin
+    err_valid_next = 1'b1;
+    err_src_next   = SK_SRC_PAR_RAM;
+    err_half_next  = par_dec_half;
+    err_bank_next  = 8'd0;
+    err_code_next  = {4'd0, par_first};
+    err_word_next  = {{(16 - SK_PAR_AW) {1'b0}}, par_dec_addr};
+    if (|act_dec_dbe) begin
+      err_src_next  = SK_SRC_ACT_RAM;
+      err_half_next = act_dec_half[act_first];
+      err_bank_next = {4'd0, act_first};
+      err_code_next = 8'd0;
+      err_word_next = {{(16 - SK_ACT_AW) {1'b0}}, act_dec_addr[act_first*SK_ACT_AW+:SK_ACT_AW]};
+    end else if (|vb_dec_dbe) begin
+      err_src_next  = SK_SRC_V_RAM;
+      err_half_next = vb_dec_half[vb_first];
+      err_bank_next = {4'd0, vb_first};
+      err_code_next = 8'd0;
+      err_word_next = {{(16 - SK_VB_AW) {1'b0}}, vb_dec_addr[vb_first*SK_VB_AW+:SK_VB_AW]};
+    end else if (|wt_dec_dbe) begin
+      err_src_next  = SK_SRC_WT_RAM;
+      err_half_next = wt_dec_half;
+      err_bank_next = 8'd0;
+      err_code_next = {4'd0, wt_first};
+      err_word_next = {{(16 - SK_WT_AW) {1'b0}}, wt_dec_addr};
+    end else if (|acc_any) begin
+      err_src_next  = SK_SRC_ACC_RAM;
+      err_half_next = acc_dec_half[acc_first];
+      err_bank_next = {4'd0, acc_first};
+      err_code_next = {4'd0, acc_lane[acc_first*4+:4]};
+      err_word_next = {{(16 - SK_ACCB_AW) {1'b0}}, acc_dec_addr[acc_first*SK_ACCB_AW+:SK_ACCB_AW]};
+    end else if (|dacc_any) begin
+      err_src_next = SK_SRC_ACC_RAM;
+      err_half_next = dacc_dec_half[dacc_first];
+      err_bank_next = {4'd0, dacc_first};
+      err_code_next = {4'd0, dacc_lane[dacc_first*4+:4]};
+      err_word_next = {
+        {(16 - SK_ACCB_AW) {1'b0}}, dacc_dec_addr[dacc_first*SK_ACCB_AW+:SK_ACCB_AW]
+      };
+    end else if (|stg_dec_dbe) begin
+      err_src_next  = SK_SRC_STG_RAM;
+      err_half_next = stg_dec_half;
+      err_bank_next = 8'd0;
+      err_code_next = {4'd0, stg_first};
+      err_word_next = {{(16 - SK_STG_AW) {1'b0}}, stg_dec_addr};
+    end else if (!(|par_dec_dbe)) begin
+      err_valid_next = 1'b0;
+    end
+  end
+
+  reg                err_valid_reg;
+  reg [SK_SRC_W-1:0] err_src_reg;
+  reg                err_half_reg;
+  reg [        31:0] err_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) err_valid_reg <= 1'b0;
+    else err_valid_reg <= err_valid_next;
+  end
+
+  always @(posedge clk) begin
+    if (err_valid_next) begin
+      err_src_reg  <= err_src_next;
+      err_half_reg <= err_half_next;
+      err_addr_reg <= {err_bank_next, err_code_next, err_word_next};
+    end
+  end
+
+  assign sp_err_valid = err_valid_reg;
+  assign sp_err_src   = err_src_reg;
+  assign sp_err_half  = err_half_reg;
+  assign sp_err_addr  = err_addr_reg;
+
+  // =========================================================================
+  // Correction count
+  // =========================================================================
+  // Counted over two stages, one cycle after the corrected data
+  localparam integer MISC_FLAGS = 2 * SK_NARR + WT_LANES + PAR_LANES + 2 * STG_LANES;
+
+  wire [MISC_FLAGS-1:0] misc_sbe = {ck_sbe, stg_sbe, par_sbe, wt_sbe, vb_sbe, act_sbe};
+
+  reg [SK_NARR*5-1:0] acc_count_next;
+  reg [6:0] misc_count_next;
+  reg [SK_NARR*5-1:0] acc_count_reg;
+  reg [6:0] misc_count_reg;
+
+  always @* begin : p_count
+    integer array;
+    integer code;
+    integer flag;
+    acc_count_next  = {SK_NARR * 5{1'b0}};
+    misc_count_next = 7'd0;
+    for (array = 0; array < SK_NARR; array = array + 1) begin
+      for (code = 0; code < ACC_CODES; code = code + 1) begin
+        acc_count_next[array*5+:5] = acc_count_next[array*5+:5] +
+            {4'd0, acc_sbe[array*ACC_CODES+code]} + {4'd0, dacc_sbe[array*ACC_CODES+code]};
+      end
+    end
+    for (flag = 0; flag < MISC_FLAGS; flag = flag + 1) begin
+      misc_count_next = misc_count_next + {6'd0, misc_sbe[flag]};
+    end
+  end
+
+  reg [9:0] corr_total;
+
+  always @* begin : p_total
+    integer array;
+    corr_total = {3'd0, misc_count_reg};
+    for (array = 0; array < SK_NARR; array = array + 1) begin
+      corr_total = corr_total + {5'd0, acc_count_reg[array*5+:5]};
+    end
+  end
+
+  reg [4:0] corr_inc_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      acc_count_reg  <= {SK_NARR * 5{1'b0}};
+      misc_count_reg <= 7'd0;
+      corr_inc_reg   <= 5'd0;
+    end else begin
+      acc_count_reg  <= acc_count_next;
+      misc_count_reg <= misc_count_next;
+      corr_inc_reg   <= (corr_total > 10'd31) ? 5'd31 : corr_total[4:0];
+    end
+  end
+
+  assign corr_inc = corr_inc_reg;
+
+endmodule

@@ -1,0 +1,139 @@
+// ---------------------------------------------------------------------------
+// sk_spad_port.v : scratchpad read port, half select and decode
+// ---------------------------------------------------------------------------
+module sk_spad_port #(
+    parameter integer LANES = 1,
+    parameter integer LANE_DW = 64,
+    parameter integer TAIL_DW = 0,
+    parameter integer DW = 64,
+    parameter integer CW = 72,
+    parameter integer NCODE = 1,
+    parameter integer AW = 10,
+    // Data reads zero after a cycle without a request, instead of holding
+    parameter integer ZERO_IDLE = 0
+) (
+    input  wire             clk,
+    input  wire             rst,
+    input  wire             req_en,
+    input  wire             req_half,
+    input  wire [   AW-1:0] req_addr,
+    input  wire [ 2*CW-1:0] code,
+    // Decode stage, one cycle ahead of the data
+    output wire [NCODE-1:0] dec_dbe,
+    output wire             dec_half,
+    output wire [   AW-1:0] dec_addr,
+    output wire [   DW-1:0] data,
+    output wire [NCODE-1:0] sbe,
+    output wire             dbe
+);
+
+  function integer check_bits;
+    input integer width;
+    begin
+      if (width <= 4) check_bits = 4;
+      else if (width <= 11) check_bits = 5;
+      else if (width <= 26) check_bits = 6;
+      else if (width <= 57) check_bits = 7;
+      else if (width <= 120) check_bits = 8;
+      else if (width <= 247) check_bits = 9;
+      else check_bits = 10;
+    end
+  endfunction
+
+  localparam integer LANE_CB = check_bits(LANE_DW);
+  localparam integer LANE_CW = LANE_DW + LANE_CB;
+  localparam integer TAIL_CB = (TAIL_DW > 0) ? check_bits(TAIL_DW) : 0;
+
+  // =========================================================================
+  // Request stage
+  // =========================================================================
+  reg          en_d1_reg;
+  reg          half_d1_reg;
+  reg [AW-1:0] addr_d1_reg;
+
+  always @(posedge clk) begin
+    if (rst) en_d1_reg <= 1'b0;
+    else en_d1_reg <= req_en;
+  end
+
+  always @(posedge clk) begin
+    if (req_en) begin
+      half_d1_reg <= req_half;
+      addr_d1_reg <= req_addr;
+    end
+  end
+
+  // =========================================================================
+  // Decode stage
+  // =========================================================================
+  wire [   CW-1:0] raw = half_d1_reg ? code[CW+:CW] : code[0+:CW];
+  wire [   DW-1:0] fixed;
+  wire [NCODE-1:0] single;
+  wire [NCODE-1:0] double;
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      sk_secded_dec #(
+          .DW(LANE_DW)
+      ) u_dec (
+          .data_in   (raw[l*LANE_CW+:LANE_DW]),
+          .check_in  (raw[l*LANE_CW+LANE_DW+:LANE_CB]),
+          .data_out  (fixed[l*LANE_DW+:LANE_DW]),
+          .single_err(single[l]),
+          .double_err(double[l])
+      );
+    end
+
+    if (TAIL_DW > 0) begin : g_tail
+      sk_secded_dec #(
+          .DW(TAIL_DW)
+      ) u_dec (
+          .data_in   (raw[LANES*LANE_CW+:TAIL_DW]),
+          .check_in  (raw[LANES*LANE_CW+TAIL_DW+:TAIL_CB]),
+          .data_out  (fixed[LANES*LANE_DW+:TAIL_DW]),
+          .single_err(single[LANES]),
+          .double_err(double[LANES])
+      );
+    end
+  endgenerate
+
+  assign dec_dbe  = en_d1_reg ? double : {NCODE{1'b0}};
+  assign dec_half = half_d1_reg;
+  assign dec_addr = addr_d1_reg;
+
+  // =========================================================================
+  // Output registers
+  // =========================================================================
+  reg [   DW-1:0] data_reg;
+  reg [NCODE-1:0] sbe_reg;
+  reg             dbe_reg;
+
+  generate
+    if (ZERO_IDLE != 0) begin : g_zero_idle
+      always @(posedge clk) begin
+        if (en_d1_reg) data_reg <= fixed;
+        else data_reg <= {DW{1'b0}};
+      end
+    end else begin : g_hold_idle
+      always @(posedge clk) begin
+        if (en_d1_reg) data_reg <= fixed;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sbe_reg <= {NCODE{1'b0}};
+      dbe_reg <= 1'b0;
+    end else begin
+      sbe_reg <= en_d1_reg ? single : {NCODE{1'b0}};
+      dbe_reg <= |dec_dbe;
+    end
+  end
+
+  assign data = data_reg;
+  assign sbe  = sbe_reg;
+  assign dbe  = dbe_reg;
+
+endmodule
