@@ -95,8 +95,8 @@ for the sparse build. Each build has its own file list (``rtl/sk_dense.f`` and
 Every transaction uses ID 0, so read data and write responses return in issue
 order. The manager keeps up to 16 read bursts and 8 write bursts outstanding.
 Bursts are INCR, 32 bytes per beat, 1 to 16 beats long, and never cross a 4 KB
-boundary. Addresses are aligned to 32 bytes. Write data of a burst is sent after
-its address has been issued, in burst order, and ``m_axi_wstrb`` marks exactly
+boundary. Addresses are aligned to 32 bytes. Write data of a burst is sent no earlier
+than the cycle of its address handshake, in burst order, and ``m_axi_wstrb`` marks exactly
 the bytes that belong to the output tensor. Reads may fetch bytes next to a
 tensor within the 32-byte beats that hold tensor bytes.
 
@@ -110,14 +110,16 @@ The register space is 4 KB. Addresses that hold no register read as zero and
 ignore writes. Every response is OKAY. A write takes effect when both its
 address and data have been accepted. The subordinate accepts one write and one
 read at a time. When a read and a write arrive in the same cycle, the write is
-performed first.
+performed first, so a read accepted in the cycle a write completes, or later,
+sees the written value, and a read accepted earlier sees the old value.
 
 2.4 Reset
 ---------
 
 ``rst_n`` passes through a reset synchronizer. The internal reset asserts as
 soon as ``rst_n`` falls and is released two rising edges of ``clk`` after
-``rst_n`` rises. While the internal reset is asserted ``s_axil_awready``,
+``rst_n`` rises. While ``rst_n`` is low or the internal reset is asserted
+``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
 ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``,
 ``m_axi_bready`` and ``irq`` are low, so no port accepts or offers a transfer
@@ -136,7 +138,9 @@ The first AXI4-Lite access after reset is accepted in the third cycle after
 3.1 Register map
 ----------------
 
-Every register is 32 bits wide. Reserved bits read as zero. The access types
+Every register is 32 bits wide. Reserved bits read as zero. RING_SIZE,
+RING_TAIL and TIMEOUT are full 32-bit fields, and RING_HEAD counts modulo
+RING_SIZE. The access types
 are RO (read only), RW (read and write), W1C (write 1 to clear), WO (write
 only, reads as zero) and RC (read only, a write of any value clears it).
 
@@ -177,8 +181,9 @@ The fields of the registers with more than one field are listed below.
 Register       Bits     Field
 =============  =======  ===========================================================
 BUILD          3:0      Weight formats supported, bit n set for format n (dense build
-                        0x1, sparse build 0x2)
-BUILD          7:4      Operations supported, bit n set for operation n
+                        0x1, sparse build 0x3: sparse for 3x3, dense for 1x1)
+BUILD          7:4      Operations supported, bit n set for operation n (this
+                        version 0x3)
 BUILD          15:8     log2 of activation words per bank half (10)
 BUILD          23:16    log2 of weight rows per store half (9)
 BUILD          31:24    Number of arrays (16)
@@ -198,19 +203,34 @@ ERRLOG_STATUS  7:0      Number of entries held (0 to 16)
 ERRLOG_STATUS  8        OVERFLOW (W1C). An entry was dropped because the log was full
 =============  =======  ===========================================================
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` with one cycle of delay.
+
+3.3 Writes that meet hardware events
+------------------------------------
+
+A hardware set of a status bit wins over a W1C clear or a RESTART written in
+the same cycle. A write that clears CORR_COUNT still counts the corrections of
+that cycle. ERRLOG_POP frees room for an entry pushed in the same cycle into a
+full log. A write to CTRL acts only when byte 0 is strobed, and the clear of
+OVERFLOW needs byte 1. ERRLOG_POP and the CORR_COUNT clear act on any strobe.
+ABORT while no job runs does nothing. ABORT written after the descriptor fetch
+has started and before the job is handed over ends that job as ABORTED when
+the descriptor arrives, without its checks, unless the fetch failed, which
+gives DESC_BUS_ERROR. An AXI4-Lite response follows 2 cycles after the last
+accepted channel.
 
 ``JOB_CYCLES`` counts the cycles from the acceptance of a descriptor fetch to
 the cycle in which the job's status is set. ``BUSY_CYCLES`` counts the cycles
 of the same job in which the arrays take a valid (tile, weight block) pair. Both
-are cleared when the next job's descriptor fetch starts. The multiplier
+saturate and are cleared when the next job's descriptor fetch is accepted.
+JOB_COUNT wraps and CORR_COUNT saturates. SUSPECT keeps its value until reset. The multiplier
 utilization of a job is BUSY_CYCLES over JOB_CYCLES, and section 7.4 gives the
 busy cycle count of a dense 3x3 layer.
 
 The C header ``include/sk_regs.h`` holds these offsets and fields. The
 testbench takes its register offsets from that header, so the two cannot drift.
 
-3.3 Error log
+3.4 Error log
 -------------
 
 The error log is a FIFO of 16 entries. Each failure that the block detects
@@ -300,7 +320,8 @@ check that fails gives the job's status and the job ends without a data read.
 Order  Condition for failure                                                Status
 =====  ===================================================================  ======
 1      OP is 3                                                              0x01
-2      WFMT is not supported by the build, or WFMT is 1 with OP 2           0x02
+2      WFMT is not one the build runs for OP (dense build 0, sparse         0x02
+       build 1 for 3x3 and 0 for 1x1)
 3      H or W outside 1 to 4,096, C outside 1 to 2,048, K outside 1 to       0x03
        4,096, or OP 0 with H or W below 3
 4      WT_ADDR or PAR_ADDR not a multiple of 32                             0x04
@@ -392,7 +413,8 @@ Code    Name                 Meaning
 0x20    FAULT                A detected fault could not be recovered
 ======  ===================  ====================================================
 
-For the bus errors ERR_ADDR holds the address of the failing burst.
+For the bus errors, and for DESC_BUS_ERROR, ERR_ADDR holds the address of the
+failing burst.
 
 6.3 Fault sources and kinds
 ---------------------------

@@ -13,23 +13,23 @@ latencies are localparams in ``rtl/sk_defs.vh``.
 
 The units and their files are listed below.
 
-===========================  ===========  =======================================
-Unit                         Module       Job
-===========================  ===========  =======================================
-1 Registers and job queue    sk_regs      AXI4-Lite registers, ring, descriptor
-                                          checks, job hand-off, status, error log
-2 Layer sequencer            sk_seq       Loop nest, pass pipeline, accumulate
-                                          issue, commit and retire points, stop
-3 DMA                        sk_dma       AXI4 manager, read and write clients
-4 Scratchpads                sk_spad      Every RAM, SECDED encode and decode
-5 Transform unit             sk_xform     Input transform, dense weight transform,
-                                          checksum weights
-6 Systolic cluster           sk_cluster   16 arrays with checksum columns,
-                                          accumulate stage
-7 Output unit                sk_out       Drain, A^T M A, post-processing,
-                                          staging and its check
-8 Sparse weight decoder      sk_sparse_dec Sparse build only (not yet built)
-===========================  ===========  =======================================
+===========================  =============  =======================================
+Unit                         Module         Job
+===========================  =============  =======================================
+1 Registers and job queue    sk_regs        AXI4-Lite registers, ring, descriptor
+                                            checks, job hand-off, status, error log
+2 Layer sequencer            sk_seq         Loop nest, pass pipeline, accumulate
+                                            issue, commit and retire points, stop
+3 DMA                        sk_dma         AXI4 manager, read and write clients
+4 Scratchpads                sk_spad        Every RAM, SECDED encode and decode
+5 Transform unit             sk_xform       Input transform, dense weight transform,
+                                            checksum weights
+6 Systolic cluster           sk_cluster     16 arrays with checksum columns,
+                                            accumulate stage
+7 Output unit                sk_out         Drain, A^T M A, post-processing,
+                                            staging and its check
+8 Sparse weight decoder      sk_sparse_dec  Sparse build only (not yet built)
+===========================  =============  =======================================
 
 2 Work decomposition
 ====================
@@ -340,7 +340,20 @@ the difference.
 The scratchpad encodes every write and decodes every read. Single errors are
 corrected and counted on ``corr_inc`` (corrections in one cycle, registered).
 A double error in a read word raises ``sp_err_valid`` with the RAM's source
-code, the half and the word address, in the cycle its data is returned. Each
+code, the half and an address, in the cycle its data is returned. The address
+holds the bank or array in bits 31:24, the codeword within the word in bits
+23:16 and the word address in bits 15:0. When several ports see a double error
+in one cycle, the order is activation, V, weight, accumulate port, drain port,
+staging write-out port and parameters, with the lowest bank or codeword first.
+Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
+``corr_inc`` counts corrected codewords on every read port, 2 cycles after the
+data. A low activation bank enable returns zero data, and the other ports hold
+their last data when idle.
+
+Each single-port half holds one encoded write for a cycle, so a read presented
+in the cycle after a write goes first. A read of that same address is answered
+from the held word. On the accumulator halves (1R1W) such a read returns the
+old word, which the accumulate loop never needs. Each
 half of a RAM is a separate macro. A half is used by at most one stage at a
 time, so requests to one half never meet. The accumulator halves have one read
 and one write port each. The read port of a half is taken by ``acc_rd_*`` when

@@ -79,6 +79,35 @@ module sk_top #(
   );
 
   // =========================================================================
+  // Port gating in reset
+  // =========================================================================
+  // Gate on the pin as well as on rst, so the ports are quiet whenever rst_n
+  // is low, including before the first clock edge after power-up.
+  wire s_axil_awready_unit;
+  wire s_axil_wready_unit;
+  wire s_axil_arready_unit;
+  wire s_axil_bvalid_unit;
+  wire s_axil_rvalid_unit;
+  wire m_axi_arvalid_unit;
+  wire m_axi_awvalid_unit;
+  wire m_axi_wvalid_unit;
+  wire m_axi_rready_unit;
+  wire m_axi_bready_unit;
+  wire irq_unit;
+
+  assign s_axil_awready = s_axil_awready_unit & ~rst & rst_n;
+  assign s_axil_wready = s_axil_wready_unit & ~rst & rst_n;
+  assign s_axil_arready = s_axil_arready_unit & ~rst & rst_n;
+  assign s_axil_bvalid = s_axil_bvalid_unit & ~rst & rst_n;
+  assign s_axil_rvalid = s_axil_rvalid_unit & ~rst & rst_n;
+  assign m_axi_arvalid = m_axi_arvalid_unit & ~rst & rst_n;
+  assign m_axi_awvalid = m_axi_awvalid_unit & ~rst & rst_n;
+  assign m_axi_wvalid = m_axi_wvalid_unit & ~rst & rst_n;
+  assign m_axi_rready = m_axi_rready_unit & ~rst & rst_n;
+  assign m_axi_bready = m_axi_bready_unit & ~rst & rst_n;
+  assign irq = irq_unit & ~rst & rst_n;
+
+  // =========================================================================
   // Interconnect
   // =========================================================================
   // Job configuration, static while a job runs
@@ -298,22 +327,22 @@ module sk_top #(
       .rst               (rst),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awvalid    (s_axil_awvalid),
-      .s_axil_awready    (s_axil_awready),
+      .s_axil_awready    (s_axil_awready_unit),
       .s_axil_wdata      (s_axil_wdata),
       .s_axil_wstrb      (s_axil_wstrb),
       .s_axil_wvalid     (s_axil_wvalid),
-      .s_axil_wready     (s_axil_wready),
+      .s_axil_wready     (s_axil_wready_unit),
       .s_axil_bresp      (s_axil_bresp),
-      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bvalid     (s_axil_bvalid_unit),
       .s_axil_bready     (s_axil_bready),
       .s_axil_araddr     (s_axil_araddr),
       .s_axil_arvalid    (s_axil_arvalid),
-      .s_axil_arready    (s_axil_arready),
+      .s_axil_arready    (s_axil_arready_unit),
       .s_axil_rdata      (s_axil_rdata),
       .s_axil_rresp      (s_axil_rresp),
-      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rvalid     (s_axil_rvalid_unit),
       .s_axil_rready     (s_axil_rready),
-      .irq               (irq),
+      .irq               (irq_unit),
       .desc_req_valid    (desc_req_valid),
       .desc_req_ready    (desc_req_ready),
       .desc_req_addr     (desc_req_addr),
@@ -479,37 +508,35 @@ module sk_top #(
   sk_dma u_dma (
       .clk            (clk),
       .rst            (rst),
-      .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
       .m_axi_awsize   (m_axi_awsize),
       .m_axi_awburst  (m_axi_awburst),
       .m_axi_awcache  (m_axi_awcache),
       .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awvalid  (m_axi_awvalid_unit),
       .m_axi_awready  (m_axi_awready),
       .m_axi_wdata    (m_axi_wdata),
       .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wvalid   (m_axi_wvalid_unit),
       .m_axi_wready   (m_axi_wready),
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
+      .m_axi_bready   (m_axi_bready_unit),
       .m_axi_araddr   (m_axi_araddr),
       .m_axi_arlen    (m_axi_arlen),
       .m_axi_arsize   (m_axi_arsize),
       .m_axi_arburst  (m_axi_arburst),
       .m_axi_arcache  (m_axi_arcache),
       .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arvalid  (m_axi_arvalid_unit),
       .m_axi_arready  (m_axi_arready),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
+      .m_axi_rready   (m_axi_rready_unit),
       .timeout_cycles (timeout_cycles),
       .bus_busy       (bus_busy),
       .desc_req_valid (desc_req_valid),

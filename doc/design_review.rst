@@ -1,0 +1,170 @@
+=====================================
+Skoll-CNN Design Review
+=====================================
+
+1 Findings
+==========
+
+The plan was reviewed before design by reviewers who had only the requirements
+and the plan. Each finding below was shown with a concrete failing case, and
+the plan was changed before the RTL was written. A second reading of the plan
+added findings DR-13 to DR-16. The covering test column names the test or run
+that shows each case. Where that test does not exist yet, the column says so.
+
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - Sparse target layer with zero blocks at random places. Every pass reuses
+       the same weights, so the position with the most nonzero blocks sets the
+       pace of every pass, giving 0.53 to 0.55 of dense.
+     - High
+     - Guest scheme: array r also computes blocks of position r - 1, marked per
+       block in the weight stream. Software balances the arrays to within one
+       block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
+     - Sparse target on randomly placed zero blocks, several seeds. Not built
+       yet (sparse build).
+   * - DR-2
+     - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
+       oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
+       its failure count can clear while pass i keeps failing.
+     - High
+     - A commit point (oldest uncommitted pass) holds the restart record; a
+       separate retire point tracks write completion; resources are released
+       at commit.
+     - Fault in a pass with the previous pass's writes outstanding, and the
+       formal retry bound. Not built yet (retry). The write-once checker of
+       every top-level test covers the write side.
+   * - DR-3
+     - A double error in a staging word found while the pass's bursts are
+       being sent. Earlier bursts are already in DRAM, so a retry writes those
+       tiles twice.
+     - High
+     - The staging half is read back and checked before the pass commits and
+       before its first write address.
+     - Staging read-back is built and runs in every top-level test. The
+       directed double error in staging is not built yet (fault tests).
+   * - DR-4
+     - Memory drops a read response or never raises WREADY. The timer fires but
+       the stop waits for every answer, so no status or interrupt comes.
+     - High
+     - A timeout ends the job at once with status and interrupt. A bus-busy bit
+       blocks new jobs until every transaction is answered or the block is
+       reset. The timer also runs while a VALID is not accepted.
+     - Dropped read burst, WREADY and AWREADY held low. Not built yet (fault
+       tests).
+   * - DR-5
+     - A flip in the first PE's V register of a row changes the 8 data lanes
+       and the checksum lane alike, so the lane relation holds while 8 outputs
+       are wrong.
+     - Medium
+     - Per-channel parity travels with V along the whole row and is checked at
+       its far end.
+     - Cluster unit test with flips in column 0's V register; fault campaign
+       not built yet.
+   * - DR-6
+     - A 1x1 pass with a pixel in the last row of a tile fails the input sum
+       check with s = (1, 1, 1, -1) on healthy data.
+     - Medium
+     - The 1x1 check uses s = (1, 1, 1, 1).
+     - Random 1x1 layers with zero detections. Not built yet (1x1 layers).
+   * - DR-7
+     - Bit 33 of a 36-bit Y register flips. A check modulo 2^32 passes while the
+       output saturates.
+     - Medium
+     - The output-transform check compares the sum over k of Y with A^T (sum
+       over k of M) A at full width, from an independent tree.
+     - Fault campaign flips in the upper bits of Y. Not built yet.
+   * - DR-8
+     - Sparse target, checksum mismatch found in the drain. The rerun needs a V
+       refill and overlaps the next pass, adding more than two passes.
+     - High
+     - The lane relation is checked on every accumulator write, so array faults
+       are found while the pass still holds its V half. Drain-stage faults
+       repeat the drain.
+     - Recovery-cost measurement, dense and sparse. Not built yet.
+   * - DR-9
+     - A flipped kb bit in a sparse block-list entry sends later blocks to the
+       wrong accumulator slot, and both slots still meet the lane relation.
+     - High
+     - SECDED on block lists, parity on address pipelines, and an update count
+       per accumulator word checked in the drain.
+     - Update count is built and checked in every drain. Campaign and directed
+       misdirected update not built yet.
+   * - DR-10
+     - Double error in the activation RAM on the target layer. Refetching the
+       whole region or k-group costs far more than a tile.
+     - Medium
+     - Refetch in place only the failing tile's 4x4 patch for that cb, or the
+       failing (kb, cb) weight block.
+     - Directed double errors in activation and weight RAM. Not built yet.
+   * - DR-11
+     - 56x56x256 to 256 layer with 150 to 200-cycle write responses. With 8
+       writes outstanding and one piece per pixel the layer is write-bound.
+     - Medium
+     - The budget states the write-response bound (under 128 cycles) for layers
+       whose K exceeds one k-group.
+     - Performance test of a K > 64 layer at a stated write latency. Not built
+       yet.
+   * - DR-12
+     - A sparse weight stream sent to the dense build runs and gives wrong
+       output that no check can see.
+     - Low
+     - The descriptor carries a weight format, and a build that lacks the
+       format fails the job as invalid.
+     - ``desc_errors`` top-level test (dense build with WFMT 1).
+   * - DR-13
+     - C = 192, so a pass has three chunks and V halves are reused. A lane
+       error in chunk 2 restarts accumulate with the held V half, which now
+       holds chunk 2, so chunk 2's data meets chunk 0's weights and all checks
+       pass. A flip between the parity generator and the V encoder is stored
+       with good ECC and bad parity, so every rerun fails the same way.
+     - High
+     - Every retry in accumulate refills V from the activation half, starting
+       at chunk 0, before accumulating again. The activation half is held until
+       commit.
+     - Retry test at C = 192 and a V-word fault. Not built yet (retry).
+   * - DR-14
+     - A 32-byte activation beat holds 32 channels of one pixel. With the bank
+       chosen by (y mod 4, x mod 4) its four words go to one single-port bank,
+       so the fill takes 8 bytes per cycle and the sparse target is missed.
+     - High
+     - The bank is (y mod 4, (x + cb) mod 4). A beat's four words go to four
+       banks, and a tile window of one cb still reads each bank once.
+     - Activation fill rate measured in ``dense_target`` (bytes per cycle of
+       the first region fill).
+   * - DR-15
+     - A transient drops one accumulator update. All nine lanes are lost
+       together, so the lane relation holds and the update count is short.
+       Repeating the drain reads the same short word three times and stops
+       the job with a healthy array logged as suspect.
+     - High
+     - An update-count mismatch reruns the pass from refilled V, like an
+       accumulator double error. Only faults that arise in the drain repeat
+       the drain.
+     - Directed dropped-update test. Not built yet (retry).
+   * - DR-16
+     - One failure count serves the three uncommitted passes in flight. A
+       permanent fault can get four retries when the count clears on an older
+       pass's commit, and three single transients in three passes stop a job.
+     - High
+     - Each pass in flight keeps its loop indices and failure count. A failure
+       is charged to the pass in which it occurred, and its count clears only
+       when that pass commits.
+     - Sequencer retry unit test and the formal retry bound. Not built yet
+       (retry).
+
+2 Smaller corrections
+=====================
+
+The largest magnitude of V is 512, which still fits 11 bits. Output rows are
+contiguous only where one k-group covers all K. The pass pipeline has four
+stages.
