@@ -185,9 +185,8 @@ row bus ``wrow_u`` array p, column (output channel) j is at
 ----------------------------------------
 
 ``cfg_*`` are registered by the sequencer when it accepts a job and held until
-the next job. ``cfg_ho``, ``cfg_wo``, ``cfg_cb``, ``cfg_kb``, ``cfg_nkb``,
-``cfg_shape`` and ``cfg_bank_cols`` are derived (section 2). ``cfg_pad`` is 1 for
-OP 1.
+the next job. ``cfg_ho``, ``cfg_wo``, ``cfg_cb`` and ``cfg_bank_cols`` are
+derived (section 2). ``cfg_pad`` is 1 for OP 1.
 
 4.3 Job (sk_regs and sk_seq)
 ----------------------------

@@ -29,9 +29,6 @@ module sk_seq (
     cfg_c,
     cfg_k,
     cfg_cb,
-    cfg_kb,
-    cfg_nkb,
-    cfg_shape,
     cfg_bank_cols,
     cfg_in_addr,
     cfg_out_addr,
@@ -186,9 +183,8 @@ module sk_seq (
   output wire [SK_CH_W-1:0] cfg_c;
   output wire [SK_K_W-1:0] cfg_k;
   output wire [SK_CB_W-1:0] cfg_cb;
-  output wire [SK_KB_W-1:0] cfg_kb;
-  output wire [SK_NKB_W-1:0] cfg_nkb;
-  output wire [SK_SHAPE_W-1:0] cfg_shape;
+  wire [ SK_KB_W-1:0] cfg_kb;
+  wire [SK_NKB_W-1:0] cfg_nkb;
   output wire [2:0] cfg_bank_cols;
   output wire [SK_ADDR_W-1:0] cfg_in_addr;
   output wire [SK_ADDR_W-1:0] cfg_out_addr;
@@ -473,7 +469,6 @@ module sk_seq (
       .cfg_cb       (cfg_cb),
       .cfg_kb       (cfg_kb),
       .cfg_nkb      (cfg_nkb),
-      .cfg_shape    (cfg_shape),
       .cfg_bank_cols(cfg_bank_cols),
       .cfg_in_addr  (cfg_in_addr),
       .cfg_out_addr (cfg_out_addr),

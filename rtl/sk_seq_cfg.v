@@ -18,7 +18,6 @@ module sk_seq_cfg (
     cfg_cb,
     cfg_kb,
     cfg_nkb,
-    cfg_shape,
     cfg_bank_cols,
     cfg_in_addr,
     cfg_out_addr,
@@ -68,7 +67,6 @@ module sk_seq_cfg (
   output wire [SK_CB_W-1:0] cfg_cb;
   output wire [SK_KB_W-1:0] cfg_kb;
   output wire [SK_NKB_W-1:0] cfg_nkb;
-  output wire [SK_SHAPE_W-1:0] cfg_shape;
   output wire [2:0] cfg_bank_cols;
   output wire [SK_ADDR_W-1:0] cfg_in_addr;
   output wire [SK_ADDR_W-1:0] cfg_out_addr;
@@ -179,19 +177,17 @@ module sk_seq_cfg (
   // =========================================================================
   // Tiles, k-group size and region shape
   // =========================================================================
-  reg [ SK_TILE_W-1:0] ty_reg;
-  reg [ SK_TILE_W-1:0] tx_reg;
-  reg [  SK_NKB_W-1:0] nkb_reg;
-  reg [SK_SHAPE_W-1:0] shape_reg;
-  reg [           2:0] bank_cols_reg;
-  reg [           1:0] w_log_reg;
-  reg [           1:0] h_log_reg;
+  reg [SK_TILE_W-1:0] ty_reg;
+  reg [SK_TILE_W-1:0] tx_reg;
+  reg [ SK_NKB_W-1:0] nkb_reg;
+  reg [          2:0] bank_cols_reg;
+  reg [          1:0] w_log_reg;
+  reg [          1:0] h_log_reg;
 
-  reg [  SK_NKB_W-1:0] nkb_next;
-  reg [SK_SHAPE_W-1:0] shape_next;
-  reg [           2:0] bank_cols_next;
-  reg [           1:0] w_log_next;
-  reg [           1:0] h_log_next;
+  reg [ SK_NKB_W-1:0] nkb_next;
+  reg [          2:0] bank_cols_next;
+  reg [          1:0] w_log_next;
+  reg [          1:0] h_log_next;
 
   // n_kb = max(1, min(8, floor(64 / CB)))
   always @(*) begin
@@ -207,27 +203,22 @@ module sk_seq_cfg (
 
   always @(*) begin
     if (cb_reg <= CB_MAX_8X8[SK_CB_W-1:0]) begin
-      shape_next     = SK_SHAPE_8X8;
       bank_cols_next = 3'd5;
       w_log_next     = 2'd3;
       h_log_next     = 2'd3;
     end else if (cb_reg <= CB_MAX_8X4[SK_CB_W-1:0]) begin
-      shape_next     = SK_SHAPE_8X4;
       bank_cols_next = 3'd5;
       w_log_next     = 2'd3;
       h_log_next     = 2'd2;
     end else if (cb_reg <= CB_MAX_4X4[SK_CB_W-1:0]) begin
-      shape_next     = SK_SHAPE_4X4;
       bank_cols_next = 3'd3;
       w_log_next     = 2'd2;
       h_log_next     = 2'd2;
     end else if (cb_reg <= CB_MAX_4X2[SK_CB_W-1:0]) begin
-      shape_next     = SK_SHAPE_4X2;
       bank_cols_next = 3'd3;
       w_log_next     = 2'd2;
       h_log_next     = 2'd1;
     end else begin
-      shape_next     = SK_SHAPE_2X2;
       bank_cols_next = 3'd2;
       w_log_next     = 2'd1;
       h_log_next     = 2'd1;
@@ -239,7 +230,6 @@ module sk_seq_cfg (
       ty_reg        <= {SK_TILE_W{1'b0}};
       tx_reg        <= {SK_TILE_W{1'b0}};
       nkb_reg       <= {SK_NKB_W{1'b0}};
-      shape_reg     <= SK_SHAPE_8X8;
       bank_cols_reg <= 3'd0;
       w_log_reg     <= 2'd0;
       h_log_reg     <= 2'd0;
@@ -247,7 +237,6 @@ module sk_seq_cfg (
       ty_reg        <= ho_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, ho_reg[0]};
       tx_reg        <= wo_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, wo_reg[0]};
       nkb_reg       <= nkb_next;
-      shape_reg     <= shape_next;
       bank_cols_reg <= bank_cols_next;
       w_log_reg     <= w_log_next;
       h_log_reg     <= h_log_next;
@@ -298,7 +287,6 @@ module sk_seq_cfg (
   assign cfg_cb        = cb_reg;
   assign cfg_kb        = kb_reg;
   assign cfg_nkb       = nkb_reg;
-  assign cfg_shape     = shape_reg;
   assign cfg_bank_cols = bank_cols_reg;
   assign cfg_in_addr   = in_addr_reg;
   assign cfg_out_addr  = out_addr_reg;

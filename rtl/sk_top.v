@@ -4,8 +4,8 @@
 module sk_top #(
     parameter integer SPARSE = 0
 ) (
-    input wire clk,
-    input wire rst_n,
+    input  wire clk,
+    input  wire rst_n,
     output wire irq,
 
     // AXI4 manager
@@ -23,7 +23,9 @@ module sk_top #(
     output wire         m_axi_wlast,
     output wire         m_axi_wvalid,
     input  wire         m_axi_wready,
+    /* verilator lint_off UNUSEDSIGNAL */  // one ID per direction, so IDs are not checked
     input  wire [  0:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  1:0] m_axi_bresp,
     input  wire         m_axi_bvalid,
     output wire         m_axi_bready,
@@ -36,7 +38,9 @@ module sk_top #(
     output wire [  2:0] m_axi_arprot,
     output wire         m_axi_arvalid,
     input  wire         m_axi_arready,
+    /* verilator lint_off UNUSEDSIGNAL */  // one ID per direction, so IDs are not checked
     input  wire [  0:0] m_axi_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [255:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
     input  wire         m_axi_rlast,
@@ -45,7 +49,9 @@ module sk_top #(
 
     // AXI4-Lite subordinate
     input  wire [11:0] s_axil_awaddr,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are not used
     input  wire [ 2:0] s_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        s_axil_awvalid,
     output wire        s_axil_awready,
     input  wire [31:0] s_axil_wdata,
@@ -56,7 +62,9 @@ module sk_top #(
     output wire        s_axil_bvalid,
     input  wire        s_axil_bready,
     input  wire [11:0] s_axil_araddr,
+    /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are not used
     input  wire [ 2:0] s_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        s_axil_arvalid,
     output wire        s_axil_arready,
     output wire [31:0] s_axil_rdata,
@@ -65,7 +73,9 @@ module sk_top #(
     input  wire        s_axil_rready
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, the top uses a part
   `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // =========================================================================
   // Reset
@@ -111,211 +121,208 @@ module sk_top #(
   // Interconnect
   // =========================================================================
   // Job configuration, static while a job runs
-  wire                               cfg_pad;
-  wire                               cfg_relu;
-  wire [               SK_DIM_W-1:0] cfg_h;
-  wire [               SK_DIM_W-1:0] cfg_w;
-  wire [               SK_DIM_W-1:0] cfg_ho;
-  wire [               SK_DIM_W-1:0] cfg_wo;
-  wire [                SK_CH_W-1:0] cfg_c;
-  wire [                 SK_K_W-1:0] cfg_k;
-  wire [                SK_CB_W-1:0] cfg_cb;
-  wire [                SK_KB_W-1:0] cfg_kb;
-  wire [               SK_NKB_W-1:0] cfg_nkb;
-  wire [             SK_SHAPE_W-1:0] cfg_shape;
-  wire [                        2:0] cfg_bank_cols;
-  wire [              SK_ADDR_W-1:0] cfg_in_addr;
-  wire [              SK_ADDR_W-1:0] cfg_out_addr;
-  wire [              SK_ADDR_W-1:0] cfg_wt_addr;
-  wire [              SK_ADDR_W-1:0] cfg_par_addr;
-  wire [            SK_STRIDE_W-1:0] cfg_in_ps;
-  wire [            SK_STRIDE_W-1:0] cfg_in_rs;
-  wire [            SK_STRIDE_W-1:0] cfg_out_ps;
-  wire [            SK_STRIDE_W-1:0] cfg_out_rs;
+  wire                              cfg_pad;
+  wire                              cfg_relu;
+  wire [              SK_DIM_W-1:0] cfg_h;
+  wire [              SK_DIM_W-1:0] cfg_w;
+  wire [              SK_DIM_W-1:0] cfg_ho;
+  wire [              SK_DIM_W-1:0] cfg_wo;
+  wire [               SK_CH_W-1:0] cfg_c;
+  wire [                SK_K_W-1:0] cfg_k;
+  wire [               SK_CB_W-1:0] cfg_cb;
+  wire [                       2:0] cfg_bank_cols;
+  wire [             SK_ADDR_W-1:0] cfg_in_addr;
+  wire [             SK_ADDR_W-1:0] cfg_out_addr;
+  wire [             SK_ADDR_W-1:0] cfg_wt_addr;
+  wire [             SK_ADDR_W-1:0] cfg_par_addr;
+  wire [           SK_STRIDE_W-1:0] cfg_in_ps;
+  wire [           SK_STRIDE_W-1:0] cfg_in_rs;
+  wire [           SK_STRIDE_W-1:0] cfg_out_ps;
+  wire [           SK_STRIDE_W-1:0] cfg_out_rs;
 
   // Registers to sequencer
-  wire                               job_valid;
-  wire                               job_ready;
-  wire [              SK_DESC_W-1:0] job_desc;
-  wire                               job_abort;
-  wire                               done_valid;
-  wire [                        7:0] done_status;
-  wire [              SK_ADDR_W-1:0] done_err_addr;
-  wire                               done_suspect_valid;
-  wire [               SK_SRC_W-1:0] done_suspect_src;
-  wire                               log_valid;
-  wire [              SK_TILE_W-1:0] log_tile_y;
-  wire [              SK_TILE_W-1:0] log_tile_x;
-  wire [               SK_SRC_W-1:0] log_src;
-  wire [              SK_KIND_W-1:0] log_kind;
-  wire [                       31:0] log_syndrome;
-  wire                               busy_pulse;
+  wire                              job_valid;
+  wire                              job_ready;
+  wire [             SK_DESC_W-1:0] job_desc;
+  wire                              job_abort;
+  wire                              done_valid;
+  wire [                       7:0] done_status;
+  wire [             SK_ADDR_W-1:0] done_err_addr;
+  wire                              done_suspect_valid;
+  wire [              SK_SRC_W-1:0] done_suspect_src;
+  wire                              log_valid;
+  wire [             SK_TILE_W-1:0] log_tile_y;
+  wire [             SK_TILE_W-1:0] log_tile_x;
+  wire [              SK_SRC_W-1:0] log_src;
+  wire [             SK_KIND_W-1:0] log_kind;
+  wire [                      31:0] log_syndrome;
+  wire                              busy_pulse;
 
   // Registers to DMA
-  wire                               desc_req_valid;
-  wire                               desc_req_ready;
-  wire [              SK_ADDR_W-1:0] desc_req_addr;
-  wire                               desc_rsp_valid;
-  wire [              SK_DESC_W-1:0] desc_rsp_data;
-  wire                               desc_rsp_err;
-  wire [                       31:0] timeout_cycles;
-  wire                               bus_busy;
+  wire                              desc_req_valid;
+  wire                              desc_req_ready;
+  wire [             SK_ADDR_W-1:0] desc_req_addr;
+  wire                              desc_rsp_valid;
+  wire [             SK_DESC_W-1:0] desc_rsp_data;
+  wire                              desc_rsp_err;
+  wire [                      31:0] timeout_cycles;
+  wire                              bus_busy;
 
   // Sequencer to DMA
-  wire                               af_valid;
-  wire                               af_ready;
-  wire                               af_half;
-  wire [             SK_COORD_W-1:0] af_iy0;
-  wire [             SK_COORD_W-1:0] af_ix0;
-  wire [                        4:0] af_rows;
-  wire [                        4:0] af_cols;
-  wire                               af_done;
-  wire                               wf_valid;
-  wire                               wf_ready;
-  wire                               wf_half;
-  wire [                SK_KB_W-1:0] wf_kb0;
-  wire [               SK_NKB_W-1:0] wf_nkb;
-  wire                               wf_done;
-  wire                               wo_valid;
-  wire                               wo_ready;
-  wire                               wo_stg_half;
-  wire [                        3:0] wo_ntiles;
-  wire [     SK_SLOTS*SK_TILE_W-1:0] wo_tile_y;
-  wire [     SK_SLOTS*SK_TILE_W-1:0] wo_tile_x;
-  wire [                SK_KB_W-1:0] wo_kb0;
-  wire [               SK_NKB_W-1:0] wo_nkb;
-  wire                               wo_read_done;
-  wire                               wo_retired;
-  wire                               dma_stop;
-  wire                               dma_idle;
-  wire                               bus_err_valid;
-  wire [                        1:0] bus_err_resp;
-  wire [              SK_ADDR_W-1:0] bus_err_addr;
-  wire                               bus_timeout;
+  wire                              af_valid;
+  wire                              af_ready;
+  wire                              af_half;
+  wire [            SK_COORD_W-1:0] af_iy0;
+  wire [            SK_COORD_W-1:0] af_ix0;
+  wire [                       4:0] af_rows;
+  wire [                       4:0] af_cols;
+  wire                              af_done;
+  wire                              wf_valid;
+  wire                              wf_ready;
+  wire                              wf_half;
+  wire [               SK_KB_W-1:0] wf_kb0;
+  wire [              SK_NKB_W-1:0] wf_nkb;
+  wire                              wf_done;
+  wire                              wo_valid;
+  wire                              wo_ready;
+  wire                              wo_stg_half;
+  wire [                       3:0] wo_ntiles;
+  wire [    SK_SLOTS*SK_TILE_W-1:0] wo_tile_y;
+  wire [    SK_SLOTS*SK_TILE_W-1:0] wo_tile_x;
+  wire [               SK_KB_W-1:0] wo_kb0;
+  wire [              SK_NKB_W-1:0] wo_nkb;
+  wire                              wo_read_done;
+  wire                              wo_retired;
+  wire                              dma_stop;
+  wire                              dma_idle;
+  wire                              bus_err_valid;
+  wire [                       1:0] bus_err_resp;
+  wire [             SK_ADDR_W-1:0] bus_err_addr;
+  wire                              bus_timeout;
 
   // Sequencer to transform (V fill)
-  wire                               vf_valid;
-  wire                               vf_ready;
-  wire                               vf_act_half;
-  wire                               vf_v_half;
-  wire [                        3:0] vf_ntiles;
-  wire [              SK_TILE_W-1:0] vf_reg_ty0;
-  wire [              SK_TILE_W-1:0] vf_reg_tx0;
-  wire [     SK_SLOTS*SK_TILE_W-1:0] vf_tile_y;
-  wire [     SK_SLOTS*SK_TILE_W-1:0] vf_tile_x;
-  wire [                SK_CB_W-1:0] vf_cb0;
-  wire [                        3:0] vf_ncb;
-  wire                               vf_done;
+  wire                              vf_valid;
+  wire                              vf_ready;
+  wire                              vf_act_half;
+  wire                              vf_v_half;
+  wire [                       3:0] vf_ntiles;
+  wire [             SK_TILE_W-1:0] vf_reg_ty0;
+  wire [             SK_TILE_W-1:0] vf_reg_tx0;
+  wire [    SK_SLOTS*SK_TILE_W-1:0] vf_tile_y;
+  wire [    SK_SLOTS*SK_TILE_W-1:0] vf_tile_x;
+  wire [               SK_CB_W-1:0] vf_cb0;
+  wire [                       3:0] vf_ncb;
+  wire                              vf_done;
 
   // Accumulate issue: weight rows
-  wire                               wt_rd_en;
-  wire                               wt_rd_half;
-  wire [               SK_WT_AW-1:0] wt_rd_row;
-  wire [               SK_WT_DW-1:0] wt_rd_data;
-  wire                               wx_valid;
-  wire [                        2:0] wx_row;
-  wire                               wrow_valid;
-  wire [                        2:0] wrow_idx;
+  wire                              wt_rd_en;
+  wire                              wt_rd_half;
+  wire [              SK_WT_AW-1:0] wt_rd_row;
+  wire [              SK_WT_DW-1:0] wt_rd_data;
+  wire                              wx_valid;
+  wire [                       2:0] wx_row;
+  wire                              wrow_valid;
+  wire [                       2:0] wrow_idx;
   wire [SK_NARR*SK_NCOL*SK_U_W-1:0] wrow_u;
-  wire [        SK_NARR*SK_UC_W-1:0] wrow_uc;
+  wire [       SK_NARR*SK_UC_W-1:0] wrow_uc;
 
   // Accumulate issue: V and tags
-  wire                               vb_rd_en;
-  wire                               vb_rd_half;
-  wire [               SK_VB_AW-1:0] vb_rd_addr;
-  wire [       SK_NARR*SK_VB_DW-1:0] vb_rd_data;
-  wire                               cl_in_valid;
-  wire [              SK_SLOT_W-1:0] cl_in_slot;
-  wire [                        2:0] cl_in_kb;
-  wire                               cl_in_first;
-  wire                               cl_in_swap;
-  wire                               cl_in_last;
-  wire                               cl_in_acc_half;
-  wire                               cl_pass_done;
+  wire                              vb_rd_en;
+  wire                              vb_rd_half;
+  wire [              SK_VB_AW-1:0] vb_rd_addr;
+  wire [      SK_NARR*SK_VB_DW-1:0] vb_rd_data;
+  wire                              cl_in_valid;
+  wire [             SK_SLOT_W-1:0] cl_in_slot;
+  wire [                       2:0] cl_in_kb;
+  wire                              cl_in_first;
+  wire                              cl_in_swap;
+  wire                              cl_in_last;
+  wire                              cl_in_acc_half;
+  wire                              cl_pass_done;
 
   // Sequencer to output unit (drain)
-  wire                               dr_valid;
-  wire                               dr_ready;
-  wire                               dr_acc_half;
-  wire                               dr_stg_half;
-  wire                               dr_par_half;
-  wire [                        3:0] dr_ntiles;
-  wire [                SK_KB_W-1:0] dr_kb0;
-  wire [               SK_NKB_W-1:0] dr_nkb;
-  wire [               SK_CNT_W-1:0] dr_cnt_expect;
-  wire                               dr_done;
+  wire                              dr_valid;
+  wire                              dr_ready;
+  wire                              dr_acc_half;
+  wire                              dr_stg_half;
+  wire                              dr_par_half;
+  wire [                       3:0] dr_ntiles;
+  wire [               SK_KB_W-1:0] dr_kb0;
+  wire [              SK_NKB_W-1:0] dr_nkb;
+  wire [              SK_CNT_W-1:0] dr_cnt_expect;
+  wire                              dr_done;
 
   // Scratchpad ports
-  wire [           SK_ACT_BANKS-1:0] act_wr_en;
-  wire                               act_wr_half;
-  wire [ SK_ACT_BANKS*SK_ACT_AW-1:0] act_wr_addr;
-  wire [ SK_ACT_BANKS*SK_ACT_DW-1:0] act_wr_data;
-  wire [           SK_ACT_BANKS-1:0] act_rd_en;
-  wire                               act_rd_half;
-  wire [ SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
-  wire [ SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
-  wire                               vb_wr_en;
-  wire                               vb_wr_half;
-  wire [               SK_VB_AW-1:0] vb_wr_addr;
-  wire [       SK_NARR*SK_VB_DW-1:0] vb_wr_data;
-  wire                               wt_wr_en;
-  wire                               wt_wr_half;
-  wire [               SK_WT_AW-1:0] wt_wr_row;
-  wire [               SK_WT_DW-1:0] wt_wr_data;
-  wire                               par_wr_en;
-  wire                               par_wr_half;
-  wire [              SK_PAR_AW-1:0] par_wr_addr;
-  wire [              SK_PAR_DW-1:0] par_wr_data;
-  wire                               par_rd_en;
-  wire                               par_rd_half;
-  wire [              SK_PAR_AW-1:0] par_rd_addr;
-  wire [              SK_PAR_DW-1:0] par_rd_data;
-  wire                               acc_rd_en;
-  wire                               acc_rd_half;
-  wire [             SK_ACCB_AW-1:0] acc_rd_addr;
-  wire [     SK_NARR*SK_ACCB_DW-1:0] acc_rd_data;
-  wire                               acc_wr_en;
-  wire                               acc_wr_half;
-  wire [             SK_ACCB_AW-1:0] acc_wr_addr;
-  wire [     SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
-  wire                               dacc_rd_en;
-  wire                               dacc_rd_half;
-  wire [             SK_ACCB_AW-1:0] dacc_rd_addr;
-  wire [     SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
-  wire                               stg_wr_en;
-  wire                               stg_wr_half;
-  wire [              SK_STG_AW-1:0] stg_wr_addr;
-  wire [              SK_STG_DW-1:0] stg_wr_data;
-  wire                               stg_ck_rd_en;
-  wire                               stg_ck_rd_half;
-  wire [              SK_STG_AW-1:0] stg_ck_rd_addr;
-  wire                               stg_ck_rd_dbe;
-  wire                               stg_rd_en;
-  wire                               stg_rd_half;
-  wire [              SK_STG_AW-1:0] stg_rd_addr;
-  wire [              SK_STG_DW-1:0] stg_rd_data;
-  wire [                        4:0] corr_inc;
+  wire [          SK_ACT_BANKS-1:0] act_wr_en;
+  wire                              act_wr_half;
+  wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_wr_addr;
+  wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_wr_data;
+  wire [          SK_ACT_BANKS-1:0] act_rd_en;
+  wire                              act_rd_half;
+  wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
+  wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  wire                              vb_wr_en;
+  wire                              vb_wr_half;
+  wire [              SK_VB_AW-1:0] vb_wr_addr;
+  wire [      SK_NARR*SK_VB_DW-1:0] vb_wr_data;
+  wire                              wt_wr_en;
+  wire                              wt_wr_half;
+  wire [              SK_WT_AW-1:0] wt_wr_row;
+  wire [              SK_WT_DW-1:0] wt_wr_data;
+  wire                              par_wr_en;
+  wire                              par_wr_half;
+  wire [             SK_PAR_AW-1:0] par_wr_addr;
+  wire [             SK_PAR_DW-1:0] par_wr_data;
+  wire                              par_rd_en;
+  wire                              par_rd_half;
+  wire [             SK_PAR_AW-1:0] par_rd_addr;
+  wire [             SK_PAR_DW-1:0] par_rd_data;
+  wire                              acc_rd_en;
+  wire                              acc_rd_half;
+  wire [            SK_ACCB_AW-1:0] acc_rd_addr;
+  wire [    SK_NARR*SK_ACCB_DW-1:0] acc_rd_data;
+  wire                              acc_wr_en;
+  wire                              acc_wr_half;
+  wire [            SK_ACCB_AW-1:0] acc_wr_addr;
+  wire [    SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
+  wire                              dacc_rd_en;
+  wire                              dacc_rd_half;
+  wire [            SK_ACCB_AW-1:0] dacc_rd_addr;
+  wire [    SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  wire                              stg_wr_en;
+  wire                              stg_wr_half;
+  wire [             SK_STG_AW-1:0] stg_wr_addr;
+  wire [             SK_STG_DW-1:0] stg_wr_data;
+  wire                              stg_ck_rd_en;
+  wire                              stg_ck_rd_half;
+  wire [             SK_STG_AW-1:0] stg_ck_rd_addr;
+  wire                              stg_ck_rd_dbe;
+  wire                              stg_rd_en;
+  wire                              stg_rd_half;
+  wire [             SK_STG_AW-1:0] stg_rd_addr;
+  wire [             SK_STG_DW-1:0] stg_rd_data;
+  wire [                       4:0] corr_inc;
 
   // Fault reports to the sequencer
-  wire                               sp_err_valid;
-  wire [               SK_SRC_W-1:0] sp_err_src;
-  wire                               sp_err_half;
-  wire [                       31:0] sp_err_addr;
-  wire                               xf_err_valid;
-  wire [               SK_SRC_W-1:0] xf_err_src;
-  wire [              SK_KIND_W-1:0] xf_err_kind;
-  wire [              SK_SLOT_W-1:0] xf_err_slot;
-  wire [                       31:0] xf_err_syndrome;
-  wire                               cl_err_valid;
-  wire [               SK_SRC_W-1:0] cl_err_src;
-  wire [              SK_KIND_W-1:0] cl_err_kind;
-  wire [              SK_SLOT_W-1:0] cl_err_slot;
-  wire [                       31:0] cl_err_syndrome;
-  wire                               out_err_valid;
-  wire [               SK_SRC_W-1:0] out_err_src;
-  wire [              SK_KIND_W-1:0] out_err_kind;
-  wire [              SK_SLOT_W-1:0] out_err_slot;
-  wire [                       31:0] out_err_syndrome;
+  wire                              sp_err_valid;
+  wire [              SK_SRC_W-1:0] sp_err_src;
+  wire                              sp_err_half;
+  wire [                      31:0] sp_err_addr;
+  wire                              xf_err_valid;
+  wire [              SK_SRC_W-1:0] xf_err_src;
+  wire [             SK_KIND_W-1:0] xf_err_kind;
+  wire [             SK_SLOT_W-1:0] xf_err_slot;
+  wire [                      31:0] xf_err_syndrome;
+  wire                              cl_err_valid;
+  wire [              SK_SRC_W-1:0] cl_err_src;
+  wire [             SK_KIND_W-1:0] cl_err_kind;
+  wire [             SK_SLOT_W-1:0] cl_err_slot;
+  wire [                      31:0] cl_err_syndrome;
+  wire                              out_err_valid;
+  wire [              SK_SRC_W-1:0] out_err_src;
+  wire [             SK_KIND_W-1:0] out_err_kind;
+  wire [             SK_SLOT_W-1:0] out_err_slot;
+  wire [                      31:0] out_err_syndrome;
 
   // =========================================================================
   // Registers and job queue
@@ -401,9 +408,6 @@ module sk_top #(
       .cfg_c             (cfg_c),
       .cfg_k             (cfg_k),
       .cfg_cb            (cfg_cb),
-      .cfg_kb            (cfg_kb),
-      .cfg_nkb           (cfg_nkb),
-      .cfg_shape         (cfg_shape),
       .cfg_bank_cols     (cfg_bank_cols),
       .cfg_in_addr       (cfg_in_addr),
       .cfg_out_addr      (cfg_out_addr),
@@ -506,107 +510,107 @@ module sk_top #(
   // DMA
   // =========================================================================
   sk_dma u_dma (
-      .clk            (clk),
-      .rst            (rst),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid_unit),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid_unit),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready_unit),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arvalid  (m_axi_arvalid_unit),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_rdata    (m_axi_rdata),
-      .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready_unit),
-      .timeout_cycles (timeout_cycles),
-      .bus_busy       (bus_busy),
-      .desc_req_valid (desc_req_valid),
-      .desc_req_ready (desc_req_ready),
-      .desc_req_addr  (desc_req_addr),
-      .desc_rsp_valid (desc_rsp_valid),
-      .desc_rsp_data  (desc_rsp_data),
-      .desc_rsp_err   (desc_rsp_err),
-      .cfg_c          (cfg_c),
-      .cfg_k          (cfg_k),
-      .cfg_cb         (cfg_cb),
-      .cfg_h          (cfg_h),
-      .cfg_w          (cfg_w),
-      .cfg_ho         (cfg_ho),
-      .cfg_wo         (cfg_wo),
-      .cfg_bank_cols  (cfg_bank_cols),
-      .cfg_in_addr    (cfg_in_addr),
-      .cfg_out_addr   (cfg_out_addr),
-      .cfg_wt_addr    (cfg_wt_addr),
-      .cfg_par_addr   (cfg_par_addr),
-      .cfg_in_ps      (cfg_in_ps),
-      .cfg_in_rs      (cfg_in_rs),
-      .cfg_out_ps     (cfg_out_ps),
-      .cfg_out_rs     (cfg_out_rs),
-      .af_valid       (af_valid),
-      .af_ready       (af_ready),
-      .af_half        (af_half),
-      .af_iy0         (af_iy0),
-      .af_ix0         (af_ix0),
-      .af_rows        (af_rows),
-      .af_cols        (af_cols),
-      .af_done        (af_done),
-      .wf_valid       (wf_valid),
-      .wf_ready       (wf_ready),
-      .wf_half        (wf_half),
-      .wf_kb0         (wf_kb0),
-      .wf_nkb         (wf_nkb),
-      .wf_done        (wf_done),
-      .wo_valid       (wo_valid),
-      .wo_ready       (wo_ready),
-      .wo_stg_half    (wo_stg_half),
-      .wo_ntiles      (wo_ntiles),
-      .wo_tile_y      (wo_tile_y),
-      .wo_tile_x      (wo_tile_x),
-      .wo_kb0         (wo_kb0),
-      .wo_nkb         (wo_nkb),
-      .wo_read_done   (wo_read_done),
-      .wo_retired     (wo_retired),
-      .dma_stop       (dma_stop),
-      .dma_idle       (dma_idle),
-      .bus_err_valid  (bus_err_valid),
-      .bus_err_resp   (bus_err_resp),
-      .bus_err_addr   (bus_err_addr),
-      .bus_timeout    (bus_timeout),
-      .act_wr_en      (act_wr_en),
-      .act_wr_half    (act_wr_half),
-      .act_wr_addr    (act_wr_addr),
-      .act_wr_data    (act_wr_data),
-      .wt_wr_en       (wt_wr_en),
-      .wt_wr_half     (wt_wr_half),
-      .wt_wr_row      (wt_wr_row),
-      .wt_wr_data     (wt_wr_data),
-      .par_wr_en      (par_wr_en),
-      .par_wr_half    (par_wr_half),
-      .par_wr_addr    (par_wr_addr),
-      .par_wr_data    (par_wr_data),
-      .stg_rd_en      (stg_rd_en),
-      .stg_rd_half    (stg_rd_half),
-      .stg_rd_addr    (stg_rd_addr),
-      .stg_rd_data    (stg_rd_data)
+      .clk           (clk),
+      .rst           (rst),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid_unit),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid_unit),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready_unit),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid_unit),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready_unit),
+      .timeout_cycles(timeout_cycles),
+      .bus_busy      (bus_busy),
+      .desc_req_valid(desc_req_valid),
+      .desc_req_ready(desc_req_ready),
+      .desc_req_addr (desc_req_addr),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_data (desc_rsp_data),
+      .desc_rsp_err  (desc_rsp_err),
+      .cfg_c         (cfg_c),
+      .cfg_k         (cfg_k),
+      .cfg_cb        (cfg_cb),
+      .cfg_h         (cfg_h),
+      .cfg_w         (cfg_w),
+      .cfg_ho        (cfg_ho),
+      .cfg_wo        (cfg_wo),
+      .cfg_bank_cols (cfg_bank_cols),
+      .cfg_in_addr   (cfg_in_addr),
+      .cfg_out_addr  (cfg_out_addr),
+      .cfg_wt_addr   (cfg_wt_addr),
+      .cfg_par_addr  (cfg_par_addr),
+      .cfg_in_ps     (cfg_in_ps),
+      .cfg_in_rs     (cfg_in_rs),
+      .cfg_out_ps    (cfg_out_ps),
+      .cfg_out_rs    (cfg_out_rs),
+      .af_valid      (af_valid),
+      .af_ready      (af_ready),
+      .af_half       (af_half),
+      .af_iy0        (af_iy0),
+      .af_ix0        (af_ix0),
+      .af_rows       (af_rows),
+      .af_cols       (af_cols),
+      .af_done       (af_done),
+      .wf_valid      (wf_valid),
+      .wf_ready      (wf_ready),
+      .wf_half       (wf_half),
+      .wf_kb0        (wf_kb0),
+      .wf_nkb        (wf_nkb),
+      .wf_done       (wf_done),
+      .wo_valid      (wo_valid),
+      .wo_ready      (wo_ready),
+      .wo_stg_half   (wo_stg_half),
+      .wo_ntiles     (wo_ntiles),
+      .wo_tile_y     (wo_tile_y),
+      .wo_tile_x     (wo_tile_x),
+      .wo_kb0        (wo_kb0),
+      .wo_nkb        (wo_nkb),
+      .wo_read_done  (wo_read_done),
+      .wo_retired    (wo_retired),
+      .dma_stop      (dma_stop),
+      .dma_idle      (dma_idle),
+      .bus_err_valid (bus_err_valid),
+      .bus_err_resp  (bus_err_resp),
+      .bus_err_addr  (bus_err_addr),
+      .bus_timeout   (bus_timeout),
+      .act_wr_en     (act_wr_en),
+      .act_wr_half   (act_wr_half),
+      .act_wr_addr   (act_wr_addr),
+      .act_wr_data   (act_wr_data),
+      .wt_wr_en      (wt_wr_en),
+      .wt_wr_half    (wt_wr_half),
+      .wt_wr_row     (wt_wr_row),
+      .wt_wr_data    (wt_wr_data),
+      .par_wr_en     (par_wr_en),
+      .par_wr_half   (par_wr_half),
+      .par_wr_addr   (par_wr_addr),
+      .par_wr_data   (par_wr_data),
+      .stg_rd_en     (stg_rd_en),
+      .stg_rd_half   (stg_rd_half),
+      .stg_rd_addr   (stg_rd_addr),
+      .stg_rd_data   (stg_rd_data)
   );
 
   assign m_axi_awid = 1'b0;

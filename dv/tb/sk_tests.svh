@@ -24,9 +24,17 @@ class sk_tests;
       "dense_target": dense_target();
       "reset_mid":    reset_mid();
       "":             sk_report::fail("no test given with +TEST");
-      default:        sk_report::fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        queue_tests(name, found);
+        if (!found) fault_tests(name, found);
+        if (!found) sk_report::fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
+
+  `include "sk_tests_queue.svh"
+  `include "sk_tests_fault.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps
