@@ -447,7 +447,8 @@ dropped. When every outstanding transaction has been answered, the status is
 set. The bound from the stop to the status is the answer time of 16 reads and
 8 writes plus the write-out of two committed passes.
 
-A timeout ends the job at once. STATUS.BUS_BUSY stays set until every
+A timeout ends the job at once, also during the descriptor fetch, which then
+ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1. STATUS.BUS_BUSY stays set until every
 outstanding transaction has been answered or the block is reset, and blocks
 new jobs while set. TIMEOUT counts the cycles in which a transaction is
 outstanding or a VALID is offered and no handshake, read beat or write response

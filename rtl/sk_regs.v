@@ -276,7 +276,8 @@ module sk_regs (
   wire job_end = (state_reg == ST_RUN) & done_valid;
 
   // A job ends before the hand-off on a bus error, an abort, or a failed
-  // check, in that order of precedence.
+  // check, in that order of precedence. The DMA answers a descriptor fetch
+  // cut off by a timeout with an error while bus_busy is already high.
   wire early_end = (rsp_take & (desc_rsp_err | abort_now)) |
       (check_end & (abort_now | (check_status != SK_RES_OK)));
   wire end_valid = early_end | job_end;
@@ -286,6 +287,7 @@ module sk_regs (
   always @* begin
     end_status = check_status;
     if (job_end) end_status = done_status;
+    else if (rsp_take & desc_rsp_err & bus_busy) end_status = SK_RES_TIMEOUT;
     else if (rsp_take & desc_rsp_err) end_status = SK_RES_DESC_BUS;
     else if (abort_now) end_status = SK_RES_ABORTED;
   end
