@@ -27,7 +27,7 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb
-TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid
+TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 

@@ -20,6 +20,7 @@ SEEDS = {
     "dense_random": [("cedar", 101), ("elm", 202), ("fir", 303), ("hazel", 404)],
     "dense_target": [("juniper", 7)],
     "reset_mid": [("larch", 59)],
+    "act_fill_rate": [("maple", 13)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

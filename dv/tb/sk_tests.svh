@@ -18,12 +18,13 @@ class sk_tests;
 
   task run(string name);
     case (name)
-      "regs_reset":   regs_reset();
-      "desc_errors":  desc_errors();
-      "dense_random": dense_random();
-      "dense_target": dense_target();
-      "reset_mid":    reset_mid();
-      "":             sk_report::fail("no test given with +TEST");
+      "regs_reset":    regs_reset();
+      "desc_errors":   desc_errors();
+      "dense_random":  dense_random();
+      "dense_target":  dense_target();
+      "reset_mid":     reset_mid();
+      "act_fill_rate": act_fill_rate();
+      "":              sk_report::fail("no test given with +TEST");
       default: begin
         bit found;
         queue_tests(name, found);
@@ -803,4 +804,73 @@ class sk_tests;
     jobs.push_back(after);
     run_jobs(jobs, 3);
   endtask
+  // -------------------------------------------------------------------------
+  // Activation fill rate: a 16x16x64 layer reads its one region and its
+  // weights before any write. With a memory that never stalls, the read data
+  // channel must carry a beat in nearly every cycle of that phase, so the
+  // bank writes of the fill keep up with the bus.
+  // -------------------------------------------------------------------------
+  task act_fill_rate();
+    sk_layer          layer = new("fill");
+    sk_layer          jobs                [$];
+    virtual sk_axi_if bus = env.mem.vif;
+    longint unsigned  first_cycle = 0;
+    longint unsigned  last_cycle = 0;
+    int unsigned      beats = 0;
+    int unsigned      bursts = 0;
+    bit               writing = 1'b0;
+    real              fraction;
+
+    env.mem.read_latency  = 40;
+    env.mem.write_latency = 40;
+    env.mem.set_backpressure(100, 100);
+    layer.op            = 1;
+    layer.h             = 16;
+    layer.w             = 16;
+    layer.c             = 64;
+    layer.k             = 64;
+    layer.relu          = 1'b0;
+    layer.irq_on_done   = 1;
+    layer.in_pix_slack  = 0;
+    layer.in_row_slack  = 0;
+    layer.out_pix_slack = 0;
+    layer.out_row_slack = 0;
+    layer.build();
+    env.load(layer);
+    sk_report::note(layer.describe());
+    jobs.push_back(layer);
+
+    // The first burst is the descriptor; count the fills after it, up to the
+    // first write address.
+    fork
+      begin : monitor
+        forever begin
+          @(posedge env.sys.clk);
+          if (bus.awvalid) writing = 1'b1;
+          if (!writing && bus.rvalid && bus.rready) begin
+            if (bursts >= 1) begin
+              if (beats == 0) first_cycle = env.sys.cycle;
+              beats++;
+              last_cycle = env.sys.cycle;
+            end
+            if (bus.rlast) bursts++;
+          end
+        end
+      end
+    join_none
+    run_jobs(jobs, 2);
+    disable monitor;
+
+    fraction = (beats == 0) ? 0.0 : real'(beats) / real'(last_cycle - first_cycle + 1);
+    $display("MEASURE act_fill_rate read beats %0d in %0d cycles, %0.1f bytes per cycle (bus 32)",
+             beats, last_cycle - first_cycle + 1, 32.0 * fraction);
+    // activation 512 beats (plus one per row when the base is unaligned),
+    // weights 1,152, parameters 32
+    sk_report::check(beats >= 512 + 1152 + 32 && beats <= 512 + 16 + 1152 + 32, $sformatf(
+                     "%0d read beats before the first write", beats));
+    sk_report::check(fraction >= 0.9, $sformatf(
+                     "read data took %0.1f bytes per cycle, below 90%% of the bus", 32.0 * fraction
+                     ));
+  endtask
+
 endclass

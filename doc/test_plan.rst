@@ -1,0 +1,109 @@
+=====================================
+Skoll-CNN Test Plan
+=====================================
+
+1 Approach
+==========
+
+Expected values come from the layer reference model in ``dv/model`` or from an
+independent implementation inside a unit testbench, never from the design. The
+reference model's int32 accumulations are checked against onnxruntime's
+ConvInteger, and its requantization against an independent Python
+implementation of the interface specification, section 7.2.
+
+Every top-level run starts from random register state
+(``+verilator+rand+reset+2``), has the bound checkers and assertions on, and
+uses the AXI4 memory model with random latency and backpressure on every
+channel. The write-once checker sees every write beat of every job. A cycle
+watchdog fails a run that hangs. Seeds are fixed and named in
+``dv/run_tests.py`` and ``dv/unit/Makefile``.
+
+2 Tests
+=======
+
+2.1 Model
+---------
+
+The model tests are listed below (``make test-model``).
+
+=====================================  ===============================================
+Test                                   Checks
+=====================================  ===============================================
+test_model.py, ConvInteger             int32 accumulations against onnxruntime on the
+                                       layers in ``dv/tests/cases``
+test_model.py, Winograd                Winograd accumulations equal direct ones
+test_model.py, requantization          7.2 against Python integers, extremes included
+=====================================  ===============================================
+
+2.2 Unit testbenches
+--------------------
+
+Only the hardest units have testbenches of their own (``make test-unit``).
+
+=====================================  ===============================================
+Testbench                              Checks
+=====================================  ===============================================
+dv/unit/secded                         Every single flip corrected, double flips
+                                       detected, at widths 9, 32, 64, 70 and 96
+dv/unit/xform                          V fill against a reference transform, padding
+                                       at every edge, weight rows and checksum
+                                       weights, sum check silent on clean data and
+                                       firing on forced flips
+dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
+                                       8, partial sub-blocks, checksum wrap, lane and
+                                       V parity checks on forced flips in V (column
+                                       0 included), partial sums and weights
+=====================================  ===============================================
+
+2.3 Top-level tests
+-------------------
+
+The top-level tests are listed below (``make test-top``).
+
+=====================================  ===============================================
+Test                                   Checks
+=====================================  ===============================================
+regs_reset                             Reset value and access type of every register
+desc_errors                            Every descriptor check with its status, HALTED,
+                                       RESTART, interrupt, no data read
+dense_random                           Rings of random dense 3x3 layers (odd and small
+                                       H and W, C and K not multiples of 8, pad 0 and
+                                       1, strides with slack) against the model
+dense_target                           56x56x64 to 64, pad 1: exact output, busy
+                                       cycles 50,176, utilization against 85%, and
+                                       the memory latency used
+reset_mid                              Reset in mid-traffic on reads and on writes,
+                                       an AXI4-Lite access in the first cycle after
+                                       reset, then a full job
+=====================================  ===============================================
+
+3 Planned tests
+===============
+
+The cases below are specified and not yet built, because the retry, the 1x1
+layers or the sparse build they cover are not built. Each names the design
+review finding it covers.
+
+=====================================  ===============================================
+Test                                   Case
+=====================================  ===============================================
+retry_chunks (DR-13)                   C = 192, lane fault in chunk 2; the rerun
+                                       refills V from chunk 0 and the output is exact.
+                                       A flip between the parity generator and the V
+                                       encoder recovers in one retry
+retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pipeline;
+                                       the count mismatch reruns the pass, not the
+                                       drain
+retry_bound (DR-16, DR-2)              A permanent fault in one array with passes in
+                                       flight: exactly two retries of the failing
+                                       pass; three single transients in three passes
+                                       in flight complete the job
+fault_campaign                         2,000 single-bit flips in array registers,
+                                       transform pipelines and RAM words, at least 99%
+                                       corrected, detected or harmless
+recovery_cost (DR-8)                   One transient per stage on the target layer,
+                                       added cycles against two passes plus a refetch
+sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
+                                       at most 0.5 of dense cycles
+conv1x1 (DR-6)                         Random 1x1 layers with zero detections
+=====================================  ===============================================
