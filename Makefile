@@ -27,7 +27,8 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb
-TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate
+TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
+              ring_wrap irq_status error_log queue_meet header_sync
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 
@@ -59,6 +60,7 @@ test-unit:
 	$(MAKE) -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=$(JOBS)
 
 $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(DENSE_F)
+	mkdir -p $(TB_DIR)
 	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
 	  -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(MODEL_C) -o V$(TB_TOP)
 

@@ -139,8 +139,9 @@ The findings are listed below.
      - High
      - The bank is (y mod 4, (x + cb) mod 4). A beat's four words go to four
        banks, and a tile window of one cb still reads each bank once.
-     - Activation fill rate measured in ``dense_target`` (bytes per cycle of
-       the first region fill).
+     - ``act_fill_rate`` top-level test: the fills of a 16x16x64 layer must
+       carry a read beat in at least 90% of cycles when the memory never
+       stalls.
    * - DR-15
      - A transient drops one accumulator update. All nine lanes are lost
        together, so the lane relation holds and the update count is short.

@@ -213,7 +213,12 @@ the same cycle. A write that clears CORR_COUNT still counts the corrections of
 that cycle. ERRLOG_POP frees room for an entry pushed in the same cycle into a
 full log. A write to CTRL acts only when byte 0 is strobed, and the clear of
 OVERFLOW needs byte 1. ERRLOG_POP and the CORR_COUNT clear act on any strobe.
-ABORT while no job runs does nothing. ABORT written after the descriptor fetch
+ABORT written while no job runs, while halted or while a job is already
+stopping does nothing, and a job ends with one status, that of the first cause
+of its stop. RESTART written while not halted does nothing. A write to TIMEOUT
+takes effect in the next cycle, also for the job in progress. CORR_COUNT counts
+one per read of a word whose single error was corrected. HEAD advances modulo
+the value of RING_SIZE at the end of the job. ABORT written after the descriptor fetch
 has started and before the job is handed over ends that job as ABORTED when
 the descriptor arrives, without its checks, unless the fetch failed, which
 gives DESC_BUS_ERROR. An AXI4-Lite response follows 2 cycles after the last
@@ -244,9 +249,15 @@ DATA0       11:0    Tile column (tile x index)
 DATA0       23:12   Tile row (tile y index)
 DATA0       28:24   Source: 0 to 15 array or position, 16 and up as in section 6.3
 DATA0       31:29   Kind (section 6.3)
-DATA1       31:0    Syndrome (checksum lane minus lane sum, or the failing RAM word
-                    address for a RAM error)
+DATA1       31:0    Syndrome (checksum lane minus lane sum; for a RAM double error
+                    the bank or array in bits 31:24, the codeword within the word
+                    in bits 23:16 and the word address in bits 15:0)
 ==========  ======  ===============================================================
+
+DATA0 and DATA1 read zero while the log is empty, and ERRLOG_POP on an empty
+log does nothing. A push and a pop in the same cycle are both performed. A push
+does not change DATA0 and DATA1 while the log holds an entry. Failed descriptor
+checks, descriptor bus errors and aborts are not logged.
 
 A bus error (SLVERR or DECERR) is logged with source 24, kind 6, tile 0 and the
 burst address bits 31:0 as syndrome. A timeout is not logged. A RAM double

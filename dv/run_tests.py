@@ -21,6 +21,11 @@ SEEDS = {
     "dense_target": [("juniper", 7)],
     "reset_mid": [("larch", 59)],
     "act_fill_rate": [("maple", 13)],
+    "ring_wrap": [("quartz", 31), ("garnet", 37)],
+    "irq_status": [("topaz", 41), ("beryl", 43)],
+    "error_log": [("jasper", 47), ("onyx", 53)],
+    "queue_meet": [("agate", 67), ("opal", 71)],
+    "header_sync": [("mica", 73), ("flint", 79)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -819,6 +819,7 @@ class sk_tests;
     int unsigned      beats = 0;
     int unsigned      bursts = 0;
     bit               writing = 1'b0;
+    bit               finished = 1'b0;
     real              fraction;
 
     env.mem.read_latency  = 40;
@@ -843,8 +844,8 @@ class sk_tests;
     // The first burst is the descriptor; count the fills after it, up to the
     // first write address.
     fork
-      begin : monitor
-        forever begin
+      begin
+        while (!finished) begin
           @(posedge env.sys.clk);
           if (bus.awvalid) writing = 1'b1;
           if (!writing && bus.rvalid && bus.rready) begin
@@ -859,7 +860,7 @@ class sk_tests;
       end
     join_none
     run_jobs(jobs, 2);
-    disable monitor;
+    finished = 1'b1;
 
     fraction = (beats == 0) ? 0.0 : real'(beats) / real'(last_cycle - first_cycle + 1);
     $display("MEASURE act_fill_rate read beats %0d in %0d cycles, %0.1f bytes per cycle (bus 32)",
