@@ -834,6 +834,10 @@
         QueueSourceStaging
     };
     int unsigned tile_x[4] = '{0, 0, 1, 5};
+    // the syndrome of a RAM double error holds the bank in bits 31:24 and the
+    // word address in bits 15:0; the flips are in bank 5 of the activation RAM
+    // and in codeword 0 of every word
+    int unsigned banks[4] = '{5, 0, 0, 0};
     string names[4] = '{
         "activation word of pixel (0, 7) cb 1",
         "weight row of kb 1, cb 1, ci 3",
@@ -891,7 +895,8 @@
                          ));
       end
       env.expect_reg(sk_reg::errlog_status, 1, {what, ": ERRLOG_STATUS"});
-      queue_expect_entry(what, queue_entry(QueueKindRam, sources[i], 0, tile_x[i]), words[i]);
+      queue_expect_entry(what, queue_entry(QueueKindRam, sources[i], 0, tile_x[i]),
+                         (banks[i] << 24) | words[i]);
       env.expect_reg(sk_reg::suspect, queue_code.suspect_valid | sources[i], {what, ": SUSPECT"});
       queue_expect_irq(what, sk_reg::irq_error);
       env.write(sk_reg::errlog_pop, $urandom);

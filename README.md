@@ -1,0 +1,73 @@
+# Skoll-CNN
+
+Skoll-CNN is an INT8 convolution engine for camera perception. It runs stride-1
+3x3 layers as exact integer Winograd F(2x2, 3x3) on 16 weight-stationary 8x8
+arrays (1,024 multipliers), one per Winograd position, each with a ninth
+checksum column. Jobs are layer descriptors in a ring in DRAM. Data moves over
+one 256-bit AXI4 manager, registers sit behind a 32-bit AXI4-Lite subordinate,
+and one level interrupt reports completion and errors.
+
+```
+ s_axil --> sk_regs --job--> sk_seq ==== commands / status / faults ==== every unit
+              | irq           |
+ m_axi <--> sk_dma --> act banks --> sk_xform (B^T d B) --> V banks --> sk_cluster --> acc banks --> sk_out --> staging --> sk_dma
+                   --> weight store --> sk_xform (2G g 2G^T) ---------------^  (16 arrays x 8x9 PEs)
+```
+
+## Features
+
+- Dense 3x3 layers, pad 0 or 1, bit-exact against direct convolution, with
+  per-channel bias, int32 multiplier, shift with half-up rounding, ReLU and
+  int8 saturation.
+- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 512, K from 1 to
+  4,096, byte-granular NHWC addresses and strides.
+- Z-Morton region and sub-block order, double-buffered activation, weight, V,
+  accumulator and staging halves, and a four-stage pass pipeline (V fill,
+  accumulate, drain, write) with commit and retire points.
+- SECDED on every scratchpad word, checksum column per array with the lane
+  relation checked on every accumulator write and in the drain, per-channel V
+  parity along every row, input-transform and full-width output-transform
+  checks, and an update count per accumulator word. A detected fault that is
+  not corrected stops the job with status FAULT.
+- Descriptor ring with checks, status codes, error log, interrupt, and job and
+  busy cycle counters. The register map is in `include/sk_regs.h`.
+
+## Measured results
+
+Measured results are filled in by the runs named beside them.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,655 cycles) | `make test` (`dense_target`) |
+| Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
+
+## Known issues
+
+Every known issue, missing feature and missed target is listed, with its
+reason, in `dv/known_issues.txt`.
+
+## Running
+
+Verilator 5.052, slang, Yosys with read_slang, Verible and Python 3.11 with
+NumPy, onnx 1.24.0, onnxruntime 1.32.0 and pytest are needed. `.ci/run`
+installs the Python packages, checks the tools and runs the test command:
+
+    make lint elab test
+
+| Target | What it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on the dense build |
+| `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
+| `test` | Reference model against onnxruntime, unit tests, top-level tests |
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, descriptor, DRAM formats, arithmetic.
+- `doc/units.rst`: the units, the pass pipeline and every interface between
+  units.
+- `doc/design_review.rst`: design review findings and their covering tests.
+- `doc/test_plan.rst`: the tests and what each covers.
+
+The Winograd formulation, the Z-Morton order and the block-sparse weight format
+follow "Sparse Winograd Convolutional Neural Networks on Small-Scale Systolic
+Arrays" (sections 2.2 and 3).
