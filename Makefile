@@ -3,7 +3,7 @@
 # ---------------------------------------------------------------------------
 
 BUILD      ?= build
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
@@ -28,7 +28,8 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
-              ring_wrap irq_status error_log queue_meet header_sync
+              ring_wrap irq_status error_log queue_meet header_sync \
+              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 

@@ -40,9 +40,10 @@ The findings are listed below.
      - A commit point (oldest uncommitted pass) holds the restart record; a
        separate retire point tracks write completion; resources are released
        at commit.
-     - Fault in a pass with the previous pass's writes outstanding, and the
-       formal retry bound. Not built yet (retry). The write-once checker of
-       every top-level test covers the write side.
+     - ``fault_last_tile`` (a fault in the last pass with writes
+       outstanding; fails as a known issue until retry is built) and the
+       formal retry bound (not built yet). The write-once checker of every
+       top-level test covers the write side.
    * - DR-3
      - A double error in a staging word found while the pass's bursts are
        being sent. Earlier bursts are already in DRAM, so a retry writes those
@@ -50,8 +51,10 @@ The findings are listed below.
      - High
      - The staging half is read back and checked before the pass commits and
        before its first write address.
-     - Staging read-back is built and runs in every top-level test. The
-       directed double error in staging is not built yet (fault tests).
+     - Staging read-back runs in every top-level test. ``error_log``,
+       ``ram_double_errors`` and ``fault_last_tile`` put double errors in
+       staging words; each checks that no byte is written twice. The last two
+       fail as known issues until retry is built.
    * - DR-4
      - Memory drops a read response or never raises WREADY. The timer fires but
        the stop waits for every answer, so no status or interrupt comes.
@@ -59,8 +62,8 @@ The findings are listed below.
      - A timeout ends the job at once with status and interrupt. A bus-busy bit
        blocks new jobs until every transaction is answered or the block is
        reset. The timer also runs while a VALID is not accepted.
-     - Dropped read burst, WREADY and AWREADY held low. Not built yet (fault
-       tests).
+     - ``timeouts``: a dropped read burst, WREADY held low and AWREADY held
+       low, each ending with TIMEOUT and BUS_BUSY.
    * - DR-5
      - A flip in the first PE's V register of a row changes the 8 data lanes
        and the checksum lane alike, so the lane relation holds while 8 outputs
@@ -105,7 +108,9 @@ The findings are listed below.
      - Medium
      - Refetch in place only the failing tile's 4x4 patch for that cb, or the
        failing (kb, cb) weight block.
-     - Directed double errors in activation and weight RAM. Not built yet.
+     - ``ram_double_errors`` puts a double error in each RAM; it fails as a
+       known issue until refetch in place is built. Refetch size and added
+       cycles are not measured yet.
    * - DR-11
      - 56x56x256 to 256 layer with 150 to 200-cycle write responses. With 8
        writes outstanding and one piece per pixel the layer is write-bound.

@@ -259,6 +259,9 @@ log does nothing. A push and a pop in the same cycle are both performed. A push
 does not change DATA0 and DATA1 while the log holds an entry. Failed descriptor
 checks, descriptor bus errors and aborts are not logged.
 
+Each read of a bad word is checked and logged, so one bad word read several
+times (a parameter word is read once per tile) gives several entries.
+
 A bus error (SLVERR or DECERR) is logged with source 24, kind 6, tile 0 and the
 burst address bits 31:0 as syndrome. A timeout is not logged. A RAM double
 error in a word that belongs to no single tile (activation, weight and
@@ -425,7 +428,7 @@ Code    Name                 Meaning
 ======  ===================  ====================================================
 
 For the bus errors, and for DESC_BUS_ERROR, ERR_ADDR holds the address of the
-failing burst.
+first failing burst of the job.
 
 6.3 Fault sources and kinds
 ---------------------------
@@ -459,9 +462,10 @@ set. The bound from the stop to the status is the answer time of 16 reads and
 8 writes plus the write-out of two committed passes.
 
 A timeout ends the job at once, also during the descriptor fetch, which then
-ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1. STATUS.BUS_BUSY stays set until every
-outstanding transaction has been answered or the block is reset, and blocks
-new jobs while set. TIMEOUT counts the cycles in which a transaction is
+ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.
+STATUS.BUS_BUSY stays set until every outstanding transaction, including an
+address or data VALID offered and not yet accepted, has been answered or the
+block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in which a transaction is
 outstanding or a VALID is offered and no handshake, read beat or write response
 occurs on the AXI4 manager.
 

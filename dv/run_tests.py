@@ -26,6 +26,13 @@ SEEDS = {
     "error_log": [("jasper", 47), ("onyx", 53)],
     "queue_meet": [("agate", 67), ("opal", 71)],
     "header_sync": [("mica", 73), ("flint", 79)],
+    "bus_errors": [("granite", 41), ("basalt", 43)],
+    "timeouts": [("slate", 47), ("chalk", 53)],
+    "abort_reads": [("marble", 61), ("gneiss", 67)],
+    "edge_shapes": [("feldspar", 89), ("gypsum", 97)],
+    "no_hang": [("tuff", 103), ("shale", 107)],
+    "fault_last_tile": [("obsidian", 71), ("pumice", 73)],
+    "ram_double_errors": [("schist", 79), ("dolomite", 83)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -11,6 +11,7 @@ package sk_tb_pkg;
   `include "sk_axi_mem.svh"
   `include "sk_axil_drv.svh"
   `include "sk_scoreboard.svh"
+  `include "sk_fault.svh"
   `include "sk_env.svh"
   `include "sk_tests.svh"
 

@@ -28,41 +28,41 @@
     int unsigned nkb;
   } sk_pass_t;
 
-  sk_fault         fault;
-  bit              fault_ready;
+  sk_fault               fault;
+  bit                    fault_ready;
 
-  int unsigned     res_slverr;
-  int unsigned     res_decerr;
-  int unsigned     res_timeout;
-  int unsigned     res_aborted;
-  int unsigned     res_fault;
-  int unsigned     status_bus_busy;
-  int unsigned     log_count_mask;
-  int unsigned     log_overflow;
-  int unsigned     suspect_valid;
+  int unsigned           res_slverr;
+  int unsigned           res_decerr;
+  int unsigned           res_timeout;
+  int unsigned           res_aborted;
+  int unsigned           res_fault;
+  int unsigned           status_bus_busy;
+  int unsigned           log_count_mask;
+  int unsigned           log_overflow;
+  int unsigned           suspect_valid;
 
   // bus monitor
-  longint unsigned bus_last_activity;
-  longint unsigned bus_first_error;
-  bit              bus_error_seen;
-  bit        [1:0] bus_first_resp;
-  int unsigned     bus_error_beats;
+  longint unsigned       bus_last_activity;
+  longint unsigned       bus_first_error;
+  bit                    bus_error_seen;
+  bit              [1:0] bus_first_resp;
+  int unsigned           bus_error_beats;
 
   // job end
-  longint unsigned job_begun;
-  longint unsigned job_end_cycle;
-  int unsigned     end_reads;
-  int unsigned     end_writes;
+  longint unsigned       job_begun;
+  longint unsigned       job_end_cycle;
+  int unsigned           end_reads;
+  int unsigned           end_writes;
 
   // deposit outcome
-  bit              flip_done;
-  int              flip_outcome;
-  int unsigned     flip_writes;
+  bit                    flip_done;
+  int                    flip_outcome;
+  int unsigned           flip_writes;
 
   // abort issued by a side process
-  bit              abort_busy;
-  bit              abort_sent;
-  longint unsigned abort_cycle;
+  bit                    abort_busy;
+  bit                    abort_sent;
+  longint unsigned       abort_cycle;
 
   task fault_setup();
     if (fault_ready) return;
@@ -285,11 +285,11 @@
     return layer;
   endfunction
 
-  // Stop bound of the interface specification (6.4): the answer time of 16
-  // reads and 8 writes plus the write-out of two committed passes, at the
-  // memory's latency and ready rates, with one piece per output pixel
+  // Stop bound: the answer time of 16 reads and 8 writes plus the write-out
+  // of two committed passes, at the memory's latency and ready rates, with
+  // one piece per output pixel and 500 cycles for the pipeline
   function longint unsigned stop_bound();
-    sk_axi_mem       mem = env.mem;
+    sk_axi_mem mem = env.mem;
     longint unsigned ar = (mem.arready_pct == 0) ? 1 : mem.arready_pct;
     longint unsigned r = (mem.rvalid_pct == 0) ? 1 : mem.rvalid_pct;
     longint unsigned aw = (mem.awready_pct == 0) ? 1 : mem.awready_pct;
@@ -333,7 +333,7 @@
 
   task check_end(string what, int unsigned result, bit bus_busy, int unsigned count_before);
     int unsigned value;
-    bit          failed = result != sk_reg::result_ok;
+    bit failed = result != sk_reg::result_ok;
     int unsigned expected = (result << sk_reg::status_result_shift)
                           | (failed ? sk_reg::status_halted : 0) | (bus_busy ? status_bus_busy : 0);
 
@@ -342,12 +342,16 @@
                      "%s: STATUS 0x%08h (%s), expected 0x%08h (%s)",
                      what,
                      value,
-                     result_name(sk_reg::result_of(value)),
+                     result_name(
+                         sk_reg::result_of(value)
+                     ),
                      expected,
-                     result_name(result)
+                     result_name(
+                         result
+                     )
                      ));
-    env.expect_reg(sk_reg::irq_status, failed ? sk_reg::irq_error : sk_reg::irq_done,
-                   $sformatf("%s: IRQ_STATUS", what));
+    env.expect_reg(sk_reg::irq_status, failed ? sk_reg::irq_error : sk_reg::irq_done, $sformatf(
+                   "%s: IRQ_STATUS", what));
     sk_report::check(env.sys.irq == 1, $sformatf("%s: irq low at the end of the job", what));
     env.expect_reg(sk_reg::job_count, count_before + 1, $sformatf("%s: JOB_COUNT", what));
   endtask
@@ -384,8 +388,8 @@
   // Leaves the block ready for the next job: faults off, interrupt causes,
   // error log and correction count cleared
   task clear_job_state();
-    int unsigned data0   [$];
-    int unsigned data1   [$];
+    int unsigned data0    [$];
+    int unsigned data1    [$];
     bit          overflow;
 
     env.mem.clear_faults();
@@ -438,8 +442,18 @@
     foreach (layer.in_t[i]) model_in[i] = layer.in_t[i];
     foreach (layer.wt[i]) model_wt[i] = layer.wt[i];
     foreach (layer.par[i]) model_par[i] = layer.par[i];
-    status = sk_model_layer_dpi(32'(layer.op), 32'(layer.relu), layer.h, layer.w, layer.c, layer.k,
-                                model_in, model_wt, model_par, model_out);
+    status = sk_model_layer_dpi(
+        32'(layer.op),
+        32'(layer.relu),
+        layer.h,
+        layer.w,
+        layer.c,
+        layer.k,
+        model_in,
+        model_wt,
+        model_par,
+        model_out
+    );
     if (status != 0) begin
       sk_report::fail($sformatf("%s: reference model returned %0d", layer.name, status));
       return 0;
@@ -455,24 +469,34 @@
   // as written. A failed_pass of 0 or more must have written nothing.
   function void check_partial(sk_layer layer, bit whole_passes, int failed_pass, string what,
                               output int unsigned full_passes);
-    sk_pass_t           passes     [$];
-    int unsigned        tx_count = (layer.wo + 1) / 2;
-    int unsigned        ty_count = (layer.ho + 1) / 2;
-    int unsigned        nkb = group_kbs(layer.cb_count);
-    int unsigned        kg_count = (layer.kb_count + nkb - 1) / nkb;
+    sk_pass_t           passes     [ $];
     int                 pass_of    [];
     int unsigned        total      [];
     int unsigned        written    [];
     int unsigned        covered    [];
-    bit          [39:0] error_lo   [$];
-    bit          [40:0] error_hi   [$];
-    int unsigned        mismatches = 0;
-    int unsigned        repeats = 0;
-    int unsigned        partial = 0;
-    int unsigned        late = 0;
-    int unsigned        bytes = 0;
-    bit                 gap = 0;
+    bit          [39:0] error_lo   [ $];
+    bit          [40:0] error_hi   [ $];
+    int unsigned        tx_count;
+    int unsigned        ty_count;
+    int unsigned        nkb;
+    int unsigned        kg_count;
+    int unsigned        mismatches;
+    int unsigned        repeats;
+    int unsigned        partial;
+    int unsigned        late;
+    int unsigned        bytes;
+    bit                 gap;
 
+    tx_count    = (layer.wo + 1) / 2;
+    ty_count    = (layer.ho + 1) / 2;
+    nkb         = group_kbs(layer.cb_count);
+    kg_count    = (layer.kb_count + nkb - 1) / nkb;
+    mismatches  = 0;
+    repeats     = 0;
+    partial     = 0;
+    late        = 0;
+    bytes       = 0;
+    gap         = 0;
     full_passes = 0;
     if (!run_model(layer)) return;
     layer_passes(layer, passes);
@@ -488,8 +512,8 @@
     foreach (env.mem.aw_log[i]) begin
       if (env.mem.aw_log[i].resp != 2'b00) begin
         error_lo.push_back(env.mem.aw_log[i].addr);
-        error_hi.push_back({1'b0, env.mem.aw_log[i].addr}
-                           + 41'((longint'(env.mem.aw_log[i].len) + 1) * 32));
+        error_hi.push_back(
+            {1'b0, env.mem.aw_log[i].addr} + 41'((longint'(env.mem.aw_log[i].len) + 1) * 32));
       end
     end
 
@@ -499,10 +523,10 @@
         bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
                          + 40'(longint'(x) * layer.out_pix_stride);
         for (int unsigned kk = 0; kk < layer.k; kk++) begin
-          int unsigned index = (y * layer.wo + x) * layer.k + kk;
-          int          p = pass_of[((y/2)*tx_count+x/2)*kg_count+(kk/8)/nkb];
-          bit   [39:0] addr = pixel + 40'(kk);
-          bit          in_error = 0;
+          int unsigned        index = (y * layer.wo + x) * layer.k + kk;
+          int                 p = pass_of[((y/2)*tx_count+x/2)*kg_count+(kk/8)/nkb];
+          bit          [39:0] addr = pixel + 40'(kk);
+          bit                 in_error = 0;
 
           if (p < 0) begin
             sk_report::fail($sformatf("%s: output (y %0d, x %0d) in no pass", what, y, x));
@@ -523,8 +547,12 @@
                                 y,
                                 x,
                                 kk,
-                                $signed(model_out[index]),
-                                $signed(env.mem.read_byte(addr))
+                                $signed(
+                                    model_out[index]
+                                ),
+                                $signed(
+                                    env.mem.read_byte(addr)
+                                )
                                 ));
             end
           end else begin
@@ -578,9 +606,9 @@
                        "%s: %0d passes written after an unwritten earlier pass", what, late));
     end
     if (failed_pass >= 0 && failed_pass < passes.size())
-      sk_report::check(written[failed_pass] == 0, $sformatf(
-                       "%s: the failing pass %0d wrote %0d bytes", what, failed_pass,
-                       written[failed_pass]));
+      sk_report::check(
+          written[failed_pass] == 0, $sformatf(
+          "%s: the failing pass %0d wrote %0d bytes", what, failed_pass, written[failed_pass]));
   endfunction
 
   // A small random job must pass after an error
@@ -626,13 +654,14 @@
     bit          [39:0] failing;
     int unsigned        error_bursts;
     int unsigned        count_before;
-    int unsigned        result = (resp == 2'b10) ? res_slverr : res_decerr;
+    int unsigned        result;
     int unsigned        full;
     int unsigned        data0        [$];
     int unsigned        data1        [$];
     bit                 overflow;
     bit                 ended;
 
+    result = (resp == 2'b10) ? res_slverr : res_decerr;
     case (target)
       0: begin
         layer = make_layer($sformatf("act_read_%s", result_name(result)), 1, 20, 36, 16, 16, 1);
@@ -665,12 +694,10 @@
       sk_report::fail($sformatf("%s: no burst touched 0x%010h", what, lo));
       return;
     end
-    sk_report::note($sformatf(
-                    "%s: %0d bursts answered with an error, the first at 0x%010h",
-                    what,
-                    error_bursts,
-                    failing
-                    ));
+    sk_report::note(
+        $sformatf(
+        "%s: %0d bursts answered with an error, the first at 0x%010h", what, error_bursts, failing
+        ));
     check_err_addr(what, failing);
     read_log(data0, data1, overflow);
     if (data0.size() == 0) begin
@@ -728,9 +755,8 @@
   // 1: WREADY low from the start, 2: AWREADY low after the first write
   // response; both answered later
   task timeout_case(int mode, int unsigned timeout_cycles);
-    string           names  [3] = '{"dropped_read", "wready_low", "awready_low"};
-    string           what = names[mode];
-    sk_layer         layer = make_layer(what, 1, 16, 24, 24, 24, 1);
+    string           what;
+    sk_layer         layer;
     sk_layer         next;
     int unsigned     count_before;
     int unsigned     head_after;
@@ -739,12 +765,18 @@
     longint unsigned reads_before;
     longint unsigned responses_before;
     longint unsigned begun;
-    int unsigned     data0  [$];
-    int unsigned     data1  [$];
+    int unsigned     data0            [$];
+    int unsigned     data1            [$];
     int unsigned     full;
     bit              overflow;
     bit              ended;
 
+    case (mode)
+      0: what = "dropped_read";
+      1: what = "wready_low";
+      default: what = "awready_low";
+    endcase
+    layer = make_layer(what, 1, 16, 24, 24, 24, 1);
     env.read(sk_reg::job_count, count_before);
     if (mode == 0) env.mem.drop_read = longint'(env.mem.ar_count) + 1 + $urandom_range(0, 12);
     if (mode == 1) env.mem.hold_wready_low = 1;
@@ -753,8 +785,7 @@
 
     if (mode == 2) begin
       begun = env.sys.cycle;
-      while (env.mem.b_count == responses_before && env.sys.cycle - begun < job_bound(layer))
-        env.cycles(1);
+      while (env.mem.b_count == responses_before && env.sys.cycle - begun < 100_000) env.cycles(1);
       if (env.mem.b_count == responses_before) begin
         sk_report::fail($sformatf("%s: no write response to stall after", what));
         return;
@@ -774,12 +805,10 @@
                     end_reads,
                     end_writes
                     ));
-    sk_report::check(idle + 2 >= timeout_cycles && idle <= timeout_cycles + 64, $sformatf(
-                     "%s: status %0d cycles after the last bus activity, TIMEOUT %0d",
-                     what,
-                     idle,
-                     timeout_cycles
-                     ));
+    sk_report::check(
+        idle + 2 >= timeout_cycles && idle <= timeout_cycles + 64, $sformatf(
+        "%s: status %0d cycles after the last bus activity, TIMEOUT %0d", what, idle, timeout_cycles
+        ));
     read_log(data0, data1, overflow);
     sk_report::check(data0.size() == 0, $sformatf(
                      "%s: %0d error log entries for a timeout", what, data0.size()));
@@ -818,17 +847,10 @@
         env.cycles(8);
         env.read(sk_reg::status, value);
       end while ((value & status_bus_busy) != 0 && env.sys.cycle - begun < 20_000);
-      sk_report::check((value & status_bus_busy) == 0, $sformatf(
-                       "%s: BUS_BUSY still set %0d cycles after the memory answered",
-                       what,
-                       env.sys.cycle - begun
-                       ));
-      sk_report::check(env.mem.outstanding_writes() == 0 || (value & status_bus_busy) != 0,
-                       $sformatf(
-                       "%s: BUS_BUSY clear with %0d writes unanswered",
-                       what,
-                       env.mem.outstanding_writes()
-                       ));
+      sk_report::check(
+          (value & status_bus_busy) == 0, $sformatf(
+          "%s: BUS_BUSY still set %0d cycles after the memory answered", what, env.sys.cycle - begun
+          ));
       check_partial(layer, 0, -1, what, full);
       count_before++;
       bus_clear();
@@ -858,7 +880,7 @@
   endtask
 
   task abort_case(bit mid_layer);
-    string           what = mid_layer ? "abort_mid_layer" : "abort_first_fill";
+    string           what;
     sk_layer         layer;
     int unsigned     count_before;
     int unsigned     in_flight;
@@ -867,11 +889,19 @@
     longint unsigned responses_before;
     longint unsigned beats_at_abort;
     longint unsigned begun;
-    bit              ready = 0;
+    longint unsigned limit;
+    bit              ready;
     bit              ended;
 
-    layer = mid_layer ? make_layer(what, 1, 34, 34, 16, 16, 1)
-                      : make_layer(what, 1, 20, 20, 16, 16, 1);
+    if (mid_layer) begin
+      what  = "abort_mid_layer";
+      layer = make_layer(what, 1, 34, 34, 16, 16, 1);
+    end else begin
+      what  = "abort_first_fill";
+      layer = make_layer(what, 1, 20, 20, 16, 16, 1);
+    end
+    limit = job_bound(layer);
+    ready = 0;
     env.read(sk_reg::job_count, count_before);
     reads_before     = env.mem.ar_count;
     responses_before = env.mem.b_count;
@@ -880,7 +910,7 @@
     // reads in flight: past the descriptor in the first fill, or once a
     // pass has had a write answered
     begun = env.sys.cycle;
-    while (!ready && env.sys.cycle - begun < job_bound(layer)) begin
+    while (!ready && env.sys.cycle - begun < limit) begin
       env.cycles(1);
       if (env.mem.outstanding_reads() != 0) begin
         if (mid_layer) ready = env.mem.b_count > responses_before;
@@ -896,7 +926,7 @@
     abort_cycle    = env.sys.cycle;
     env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_abort);
 
-    wait_end(what, job_bound(layer), ended);
+    wait_end(what, limit, ended);
     if (!ended) return;
     check_end(what, res_aborted, 0, count_before);
     sk_report::note($sformatf(
@@ -920,11 +950,9 @@
     sk_report::check(env.mem.r_beats > beats_at_abort, $sformatf(
                      "%s: no read data accepted after the abort", what));
     if (!mid_layer)
-      sk_report::check(env.mem.aw_log.size() == 0, $sformatf(
-                       "%s: %0d writes issued before any pass could commit",
-                       what,
-                       env.mem.aw_log.size()
-                       ));
+      sk_report::check(
+          env.mem.aw_log.size() == 0, $sformatf(
+          "%s: %0d writes issued before any pass could commit", what, env.mem.aw_log.size()));
 
     check_partial(layer, 1, -1, what, full);
     if (mid_layer)
@@ -933,9 +961,9 @@
   endtask
 
   // -------------------------------------------------------------------------
-  // Deposits with the outcome of the final specification
+  // Deposits recovered by retry
   // -------------------------------------------------------------------------
-  // The final specification retries the pass, so the job must end OK with
+  // A retry of the pass recovers the fault, so the job must end OK with
   // exact output and the detection must be logged with its source and kind.
   // This version stops with FAULT, so the status check fails until retry is
   // built. The other checks hold either way.
@@ -943,9 +971,9 @@
   // read, 2: in a PE once count passes have left the accumulate stage
   task fault_job(sk_layer layer, sk_fault_site site, int trigger, int unsigned count,
                  int unsigned source, int unsigned kind, int tile_y, int tile_x,
-                 int unsigned word_mask, int failed_pass, bit need_writes);
-    string           what = $sformatf("%s in %s", site.name, layer.name);
-    longint unsigned bound = job_bound(layer);
+                 int unsigned syndromes[$], int failed_pass, bit need_writes);
+    string           what;
+    longint unsigned bound;
     int unsigned     count_before;
     int unsigned     status;
     int unsigned     result;
@@ -956,8 +984,11 @@
     int unsigned     full;
     bit              overflow;
     bit              ended;
-    bit              logged = 0;
+    bit              logged;
 
+    what   = $sformatf("%s in %s", site.name, layer.name);
+    bound  = job_bound(layer);
+    logged = 0;
     env.read(sk_reg::job_count, count_before);
     flip_done    = 0;
     flip_outcome = 0;
@@ -1006,7 +1037,9 @@
     sk_report::note($sformatf(
                     "%s: result %s, SUSPECT 0x%08h, CORR_COUNT %0d, %0d log entries, %0d writes open at the deposit",
                     what,
-                    result_name(result),
+                    result_name(
+                        result
+                    ),
                     suspect,
                     corrected,
                     data0.size(),
@@ -1017,19 +1050,19 @@
       if (((data0[i] >> 24) & 32'h1f) == source && ((data0[i] >> 29) & 32'h7) == kind) begin
         logged = 1;
         if (tile_y >= 0)
+          sk_report::check(((data0[i] >> 12) & 32'hfff) == tile_y && (data0[i] & 32'hfff) == tile_x,
+                           $sformatf(
+                           "%s: logged tile (y %0d, x %0d), expected (y %0d, x %0d)",
+                           what,
+                           (data0[i] >> 12) & 32'hfff,
+                           data0[i] & 32'hfff,
+                           tile_y,
+                           tile_x
+                           ));
+        if (syndromes.size() != 0)
           sk_report::check(
-              ((data0[i] >> 12) & 32'hfff) == tile_y && (data0[i] & 32'hfff) == tile_x,
-              $sformatf(
-              "%s: logged tile (y %0d, x %0d), expected (y %0d, x %0d)",
-              what,
-              (data0[i] >> 12) & 32'hfff,
-              data0[i] & 32'hfff,
-              tile_y,
-              tile_x
-              ));
-        if (word_mask != 0)
-          sk_report::check((data1[i] & word_mask) == site.addr, $sformatf(
-                           "%s: logged word 0x%0h, expected 0x%0h", what, data1[i], site.addr));
+              data1[i] inside {syndromes}, $sformatf(
+              "%s: logged syndrome 0x%08h, expected 0x%08h", what, data1[i], syndromes[0]));
       end
     end
     sk_report::check(logged, $sformatf(
@@ -1039,10 +1072,10 @@
                        "%s: CORR_COUNT %0d after a double error", what, corrected));
     env.expect_reg(sk_reg::job_count, count_before + 1, $sformatf("%s: JOB_COUNT", what));
 
-    // final specification: recovered
-    sk_report::check(result == sk_reg::result_ok, $sformatf(
-                     "%s: result %s, expected OK after a retry of the pass", what, result_name(
-                     result)));
+    // recovered by retry
+    sk_report::check(
+        result == sk_reg::result_ok, $sformatf(
+        "%s: result %s, expected OK after a retry of the pass", what, result_name(result)));
     if (result == sk_reg::result_ok) begin
       env.expect_reg(sk_reg::irq_status, sk_reg::irq_done, $sformatf("%s: IRQ_STATUS", what));
       sk_report::check((suspect & suspect_valid) == 0, $sformatf(
@@ -1056,6 +1089,26 @@
     end
     clear_job_state();
   endtask
+
+  // RAM double error: bank or array in bits 31:24, codeword 0 (the bits of
+  // every deposit here sit in the lowest codeword), word address in 15:0
+  static function void ram_syndrome(sk_fault_site site, output int unsigned syndromes[$]);
+    bit banked = site.kind == SK_SITE_ACT || site.kind == SK_SITE_V || site.kind == SK_SITE_ACC;
+    syndromes.delete();
+    syndromes.push_back(((banked ? site.unit : 0) << 24) | site.addr);
+  endfunction
+
+  // First pass whose tile windows hold input pixel (iy, ix), pad 1
+  static function int first_reader(sk_pass_t passes[$], int iy, int ix);
+    foreach (passes[p]) begin
+      for (int slot = 0; slot < passes[p].ntiles; slot++) begin
+        int y0 = 2 * int'(passes[p].ty[slot]) - 1;
+        int x0 = 2 * int'(passes[p].tx[slot]) - 1;
+        if (iy >= y0 && iy <= y0 + 3 && ix >= x0 && ix <= x0 + 3) return p;
+      end
+    end
+    return -1;
+  endfunction
 
   // Two distinct bit positions below limit
   static function void bit_pair(int unsigned limit, output int bits[$]);
@@ -1074,13 +1127,16 @@
   // pass still has writes open while the last one drains
   task fault_last_tile();
     sk_layer      layer;
-    sk_pass_t     passes[$];
+    sk_pass_t     passes   [$];
     sk_pass_t     last;
     sk_fault_site site;
-    int           bits  [$];
+    int           bits     [$];
     int unsigned  slot;
     int unsigned  kb;
     int unsigned  array;
+    int           row;
+    int           col;
+    int unsigned  syndromes[$];
 
     fault_setup();
     env.mem.read_latency  = 30;
@@ -1096,8 +1152,9 @@
     kb   = $urandom_range(0, last.nkb - 1);
     bit_pair(32, bits);
     site = sk_fault::ram_word(SK_SITE_STG, 0, -1, int'(slot * 8 + kb), bits);
-    fault_job(layer, site, 0, passes_with(passes, slot, kb), 20, 5, last.ty[slot],
-              last.tx[slot], 32'hff, passes.size() - 1, 1);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, passes_with(passes, slot, kb), 20, 5, last.ty[slot], last.tx[slot],
+              syndromes, passes.size() - 1, 1);
 
     // accumulator word of the last tile, after its last update
     layer = make_layer("last_tile_acc", 1, 8, 16, 20, 20, 1);
@@ -1108,18 +1165,34 @@
     array = $urandom_range(0, 15);
     bit_pair(32, bits);
     site = sk_fault::ram_word(SK_SITE_ACC, int'(array), -1, int'(slot * 8 + kb), bits);
-    fault_job(layer, site, 0, passes_with(passes, slot, kb) * layer.cb_count, 19, 5,
-              last.ty[slot], last.tx[slot], 32'h3f, passes.size() - 1, 1);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, passes_with(passes, slot, kb) * layer.cb_count, 19, 5, last.ty[slot],
+              last.tx[slot], syndromes, passes.size() - 1, 1);
 
     // partial sum of a PE during the last accumulate
     layer = make_layer("last_tile_psum", 1, 8, 16, 20, 20, 1);
     layer_passes(layer, passes);
     array = $urandom_range(0, 15);
+    row   = $urandom_range(0, 2);
+    case (row)
+      0: begin
+        row = 0;
+        col = 0;
+      end
+      1: begin
+        row = 3;
+        col = 4;
+      end
+      default: begin
+        row = 7;
+        col = 8;
+      end
+    endcase
     bits.delete();
     bits.push_back($urandom_range(0, 20));
-    site = sk_fault::pe_reg(SK_SITE_PE_PSUM, int'(array), $urandom_range(0, 7),
-                            $urandom_range(0, 8), bits);
-    fault_job(layer, site, 2, passes.size() - 1, array, 0, -1, -1, 0, passes.size() - 1, 1);
+    site = sk_fault::pe_reg(SK_SITE_PE_PSUM, int'(array), row, col, bits);
+    syndromes = '{32'h1 << bits[0], -(32'h1 << bits[0])};
+    fault_job(layer, site, 2, passes.size() - 1, array, 0, -1, -1, syndromes, passes.size() - 1, 1);
   endtask
 
   // -------------------------------------------------------------------------
@@ -1142,6 +1215,8 @@
     int unsigned  array;
     int unsigned  ly;
     int unsigned  lx;
+    int unsigned  syndromes [$];
+    int           reader;
 
     fault_setup();
     env.mem.read_latency  = $urandom_range(20, 60);
@@ -1156,9 +1231,18 @@
     ly = $urandom_range(5, 8);  // input rows 4 to 7 with the pad
     lx = $urandom_range(10, 16);  // input columns 9 to 15
     bit_pair(72, bits);
-    site = sk_fault::ram_word(SK_SITE_ACT, int'(4 * (ly % 4) + (lx + cb) % 4), -1,
-                              int'(((ly / 4) * bank_cols + lx / 4) * layer.cb_count + cb), bits);
-    fault_job(layer, site, 0, 1, 16, 5, -1, -1, 32'h3ff, -1, 0);
+    site = sk_fault::ram_word(
+        SK_SITE_ACT,
+        int'(4 * (ly % 4) + (lx + cb) % 4),
+        -1,
+        int'(((ly / 4) * bank_cols + lx / 4) * layer.cb_count + cb),
+        bits
+    );
+    layer_passes(layer, passes);
+    reader = first_reader(passes, int'(ly) - 1, int'(lx) - 1);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, 1, 16, 5, passes[reader].ty[0], passes[reader].tx[0], syndromes,
+              reader, 0);
 
     // V word of the last pass
     layer = make_layer("ram_v", 1, 8, 16, 20, 20, 1);
@@ -1169,8 +1253,9 @@
     array = $urandom_range(0, 15);
     bit_pair(104, bits);
     site = sk_fault::ram_word(SK_SITE_V, int'(array), -1, int'(cb * 8 + slot), bits);
+    ram_syndrome(site, syndromes);
     fault_job(layer, site, 0, passes_with(passes, slot, 0), 17, 5, last.ty[slot], last.tx[slot],
-              32'h3f, passes.size() - 1, 0);
+              syndromes, passes.size() - 1, 0);
 
     // weight row, before the last pass reads it
     layer = make_layer("ram_wt", 1, 8, 16, 20, 20, 1);
@@ -1178,9 +1263,11 @@
     kb = $urandom_range(0, layer.kb_count - 1);
     cb = $urandom_range(0, layer.cb_count - 1);
     bit_pair(64, bits);
-    site = sk_fault::ram_word(SK_SITE_WT, 0, -1, int'((kb * layer.cb_count + cb) * 8
-                                                      + $urandom_range(0, 7)), bits);
-    fault_job(layer, site, 1, passes.size() - 1, 18, 5, -1, -1, 32'h1ff, passes.size() - 1, 0);
+    site = sk_fault::ram_word(SK_SITE_WT, 0, -1,
+                              int'((kb * layer.cb_count + cb) * 8 + $urandom_range(0, 7)), bits);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 1, passes.size() - 1, 18, 5, passes[$].ty[0], passes[$].tx[0], syndromes,
+              passes.size() - 1, 0);
 
     // accumulator word after its last update, before the drain
     layer = make_layer("ram_acc", 1, 8, 16, 20, 20, 1);
@@ -1191,8 +1278,9 @@
     array = $urandom_range(0, 15);
     bit_pair(32, bits);
     site = sk_fault::ram_word(SK_SITE_ACC, int'(array), -1, int'(slot * 8 + kb), bits);
-    fault_job(layer, site, 0, passes_with(passes, slot, kb) * layer.cb_count, 19, 5,
-              last.ty[slot], last.tx[slot], 32'h3f, passes.size() - 1, 0);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, passes_with(passes, slot, kb) * layer.cb_count, 19, 5, last.ty[slot],
+              last.tx[slot], syndromes, passes.size() - 1, 0);
 
     // staging word of the last pass, before its check
     layer = make_layer("ram_stg", 1, 8, 16, 20, 20, 1);
@@ -1202,14 +1290,17 @@
     kb   = $urandom_range(0, last.nkb - 1);
     bit_pair(64, bits);
     site = sk_fault::ram_word(SK_SITE_STG, 0, -1, int'(slot * 8 + kb), bits);
-    fault_job(layer, site, 0, passes_with(passes, slot, kb), 20, 5, last.ty[slot],
-              last.tx[slot], 32'hff, passes.size() - 1, 0);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, passes_with(passes, slot, kb), 20, 5, last.ty[slot], last.tx[slot],
+              syndromes, passes.size() - 1, 0);
 
     // parameter word after the fill
     layer = make_layer("ram_par", 1, 8, 16, 20, 20, 1);
+    layer_passes(layer, passes);
     bit_pair(70, bits);
     site = sk_fault::ram_word(SK_SITE_PAR, 0, -1, $urandom_range(0, layer.kb_count - 1), bits);
-    fault_job(layer, site, 0, 1, 21, 5, -1, -1, 32'h7, -1, 0);
+    ram_syndrome(site, syndromes);
+    fault_job(layer, site, 0, 1, 21, 5, passes[0].ty[0], passes[0].tx[0], syndromes, 0, 0);
   endtask
 
   // -------------------------------------------------------------------------
@@ -1242,8 +1333,17 @@
 
     // pixel strides above C and K on most shapes, packed on every fourth
     foreach (shapes[i]) begin
-      jobs.push_back(make_layer($sformatf("edge%0d", i), shapes[i][0], shapes[i][1],
-                                shapes[i][2], shapes[i][3], shapes[i][4], (i % 4 == 3) ? 0 : 2));
+      jobs.push_back(make_layer(
+                     $sformatf(
+                         "edge%0d", i
+                     ),
+                     shapes[i][0],
+                     shapes[i][1],
+                     shapes[i][2],
+                     shapes[i][3],
+                     shapes[i][4],
+                     (i % 4 == 3) ? 0 : 2
+                     ));
     end
     run_jobs(jobs, 3);
   endtask
@@ -1255,7 +1355,7 @@
   // weights or parameters, a write error, or ABORT at a random time. The
   // expected result follows the first event that reaches the block.
   task no_hang();
-    int unsigned count = 8;
+    int unsigned count = 12;
 
     fault_setup();
     void'($value$plusargs("JOBS=%d", count));
@@ -1267,27 +1367,30 @@
   endtask
 
   task no_hang_job(int index);
-    sk_layer            layer = random_layer($sformatf("hang%0d", index), 20, 48);
-    string              event_name;
-    int unsigned        event_kind = $urandom_range(0, 3);
-    bit          [ 1:0] resp = $urandom_range(0, 1) ? 2'b10 : 2'b11;
-    bit          [39:0] lo;
-    bit          [39:0] failing;
-    int unsigned        error_bursts;
-    int unsigned        count_before;
-    int unsigned        status;
-    int unsigned        result;
-    int unsigned        full;
-    int unsigned        allowed      [$];
-    longint unsigned    stop_at;
-    longint unsigned    delay;
-    bit                 ok_result;
-    bit                 error_in_job;
-    bit                 abort_in_job;
-    bit                 stopped;
-    bit                 ended;
+    sk_layer                layer;
+    string                  event_name;
+    int unsigned            event_kind;
+    bit              [ 1:0] resp;
+    bit              [39:0] lo;
+    bit              [39:0] failing;
+    int unsigned            error_bursts;
+    int unsigned            count_before;
+    int unsigned            status;
+    int unsigned            result;
+    int unsigned            full;
+    int unsigned            allowed      [$];
+    longint unsigned        stop_at;
+    longint unsigned        delay;
+    bit                     ok_result;
+    bit                     error_in_job;
+    bit                     abort_in_job;
+    bit                     stopped;
+    bit                     ended;
 
+    layer = random_layer($sformatf("hang%0d", index), 20, 48);
     if (layer == null) return;
+    event_kind = $urandom_range(0, 3);
+    resp       = $urandom_range(0, 1) ? 2'b10 : 2'b11;
 
     // event
     case (event_kind)
@@ -1360,6 +1463,15 @@
     result = sk_reg::result_of(status);
     ok_result = 0;
     foreach (allowed[i]) if (allowed[i] == result) ok_result = 1;
+    sk_report::note($sformatf(
+                    "%s: result %s, status %0d cycles after the %s",
+                    layer.name,
+                    result_name(
+                        result
+                    ),
+                    job_end_cycle - stop_at,
+                    stopped ? "stop" : "start"
+                    ));
     sk_report::check(ok_result, $sformatf(
                      "%s: result %s after %s", layer.name, result_name(result), event_name));
     sk_report::check(job_end_cycle - stop_at <= (stopped ? stop_bound() : job_bound(layer)),

@@ -4,7 +4,7 @@
 
 ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
-JOBS      ?= 4
+JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
 VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
