@@ -465,9 +465,9 @@ A timeout ends the job at once, also during the descriptor fetch, which then
 ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.
 STATUS.BUS_BUSY stays set until every outstanding transaction, including an
 address or data VALID offered and not yet accepted, has been answered or the
-block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in which a transaction is
-outstanding or a VALID is offered and no handshake, read beat or write response
-occurs on the AXI4 manager.
+block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in
+which a transaction is outstanding or a VALID is offered and no handshake, read
+beat or write response occurs on the AXI4 manager.
 
 7 Arithmetic
 ============
