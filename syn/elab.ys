@@ -1,0 +1,12 @@
+# ---------------------------------------------------------------------------
+# elab.ys : elaboration checks of the dense build
+# ---------------------------------------------------------------------------
+read_slang -f rtl/sk_dense.f --top sk_top
+hierarchy -check -top sk_top
+proc
+
+# no latch of any kind
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+
+# undriven, multiply driven and combinational loops
+check -assert
