@@ -27,8 +27,10 @@ rtl/sk_regs_check.v
 rtl/sk_requant.v
 rtl/sk_seq.v
 rtl/sk_seq_cfg.v
+rtl/sk_seq_fill.v
 rtl/sk_seq_issue.v
 rtl/sk_seq_log.v
+rtl/sk_seq_pass.v
 rtl/sk_seq_walk.v
 rtl/sk_seq_zwalk.v
 rtl/sk_spad.v

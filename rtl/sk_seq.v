@@ -136,7 +136,6 @@ module sk_seq (
   localparam integer PTR_W = RING_AW + 1;
   localparam integer SEQ_W = 2;
   localparam integer LOC_W = 3;
-  localparam integer SIDE_W = 4;
   localparam integer RCNT_W = 2 * SK_TILE_W;
   localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
 
@@ -281,9 +280,6 @@ module sk_seq (
   input wire [SK_KIND_W-1:0] out_err_kind;
   input wire [SK_SLOT_W-1:0] out_err_slot;
   input wire [31:0] out_err_syndrome;
-
-  integer n;
-  genvar g;
 
   // =========================================================================
   // Job control
@@ -489,7 +485,7 @@ module sk_seq (
   );
 
   // =========================================================================
-  // Pass walk and pass records
+  // Pass walk
   // =========================================================================
   wire                      push_valid;
   wire                      push_ready;
@@ -536,72 +532,23 @@ module sk_seq (
       .done         (walk_done)
   );
 
-  // Every pass from the walk to its retirement has a record
-  reg  [     SK_TILE_W-1:0] ring_ty0                                  [0:RING_DEPTH-1];
-  reg  [     SK_TILE_W-1:0] ring_tx0                                  [0:RING_DEPTH-1];
-  reg  [               3:0] ring_ntiles                               [0:RING_DEPTH-1];
-  reg  [SK_SLOTS*LOC_W-1:0] ring_ly                                   [0:RING_DEPTH-1];
-  reg  [SK_SLOTS*LOC_W-1:0] ring_lx                                   [0:RING_DEPTH-1];
-  reg  [       SK_KB_W-1:0] ring_kb0                                  [0:RING_DEPTH-1];
-  reg  [      SK_NKB_W-1:0] ring_nkb                                  [0:RING_DEPTH-1];
-  reg  [         SEQ_W-1:0] ring_act_seq                              [0:RING_DEPTH-1];
-  reg  [         SEQ_W-1:0] ring_wt_seq                               [0:RING_DEPTH-1];
-  reg  [    RING_DEPTH-1:0] ring_wt_last;
-  reg  [    RING_DEPTH-1:0] ring_act_last;
-  reg  [               1:0] ring_fails                                [0:RING_DEPTH-1];
-
-  reg  [         PTR_W-1:0] walk_ptr_reg;
-  reg  [         PTR_W-1:0] commit_ptr_reg;
-  reg  [         PTR_W-1:0] retire_ptr_reg;
-
-  wire [         PTR_W-1:0] ring_used = walk_ptr_reg - retire_ptr_reg;
-  wire                      push = push_valid & push_ready;
-  wire [       RING_AW-1:0] walk_slot = walk_ptr_reg[RING_AW-1:0];
-  wire [       RING_AW-1:0] commit_slot = commit_ptr_reg[RING_AW-1:0];
-
-  assign push_ready = ~ring_used[RING_AW];
-  assign walk_ptr   = walk_ptr_reg;
-  assign commit_ptr = commit_ptr_reg;
-  assign retire_ptr = retire_ptr_reg;
-
-  always @(posedge clk) begin
-    if (push) begin
-      ring_ty0[walk_slot]      <= push_ty0;
-      ring_tx0[walk_slot]      <= push_tx0;
-      ring_ntiles[walk_slot]   <= push_ntiles;
-      ring_ly[walk_slot]       <= push_ly;
-      ring_lx[walk_slot]       <= push_lx;
-      ring_kb0[walk_slot]      <= push_kb0;
-      ring_nkb[walk_slot]      <= push_nkb;
-      ring_act_seq[walk_slot]  <= push_act_seq;
-      ring_wt_seq[walk_slot]   <= push_wt_seq;
-      ring_wt_last[walk_slot]  <= push_wt_last;
-      ring_act_last[walk_slot] <= push_act_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      walk_ptr_reg <= {PTR_W{1'b0}};
-    end else if (push) begin
-      walk_ptr_reg <= walk_ptr_reg + 1'b1;
-    end
-  end
-
   // =========================================================================
-  // Activation fills, one region after another
+  // Activation and weight fills
   // =========================================================================
-  wire                 region_valid;
-  wire                 region_ready;
-  wire [SK_TILE_W-1:0] region_ty0;
-  wire [SK_TILE_W-1:0] region_tx0;
-  wire [   SIDE_W-1:0] region_th;
-  wire [   SIDE_W-1:0] region_tw;
+  wire [SEQ_W-1:0] act_done_seq;
+  wire [SEQ_W-1:0] act_rel_seq;
+  wire [SEQ_W-1:0] wt_done_seq;
+  wire [SEQ_W-1:0] wt_rel_seq;
 
-  sk_seq_zwalk u_af_walk (
+  sk_seq_fill u_fill (
       .clk         (clk),
       .rst         (rst),
+      .clear       (job_accept),
       .start       (job_start),
+      .go          (go),
+      .cfg_pad     (cfg_pad),
+      .cfg_kb      (cfg_kb),
+      .cfg_nkb     (cfg_nkb),
       .tiles_y     (tiles_y),
       .tiles_x     (tiles_x),
       .regions_y   (regions_y),
@@ -609,227 +556,138 @@ module sk_seq (
       .region_count(region_count),
       .side_w_log  (side_w_log),
       .side_h_log  (side_h_log),
-      .out_valid   (region_valid),
-      .out_ready   (region_ready),
-      .out_ty0     (region_ty0),
-      .out_tx0     (region_tx0),
-      .out_th      (region_th),
-      .out_tw      (region_tw),
-      .done        (regions_done)
+      .one_kgroup  (one_kgroup),
+      .act_rel_seq (act_rel_seq),
+      .wt_rel_seq  (wt_rel_seq),
+      .act_done_seq(act_done_seq),
+      .wt_done_seq (wt_done_seq),
+      .regions_done(regions_done),
+      .af_valid    (af_valid),
+      .af_ready    (af_ready),
+      .af_half     (af_half),
+      .af_iy0      (af_iy0),
+      .af_ix0      (af_ix0),
+      .af_rows     (af_rows),
+      .af_cols     (af_cols),
+      .af_done     (af_done),
+      .wf_valid    (wf_valid),
+      .wf_ready    (wf_ready),
+      .wf_half     (wf_half),
+      .wf_kb0      (wf_kb0),
+      .wf_nkb      (wf_nkb),
+      .wf_done     (wf_done)
   );
 
-  reg                   af_valid_reg;
-  reg                   af_half_reg;
-  reg  [SK_COORD_W-1:0] af_iy0_reg;
-  reg  [SK_COORD_W-1:0] af_ix0_reg;
-  reg  [           4:0] af_rows_reg;
-  reg  [           4:0] af_cols_reg;
-  reg  [     SEQ_W-1:0] af_seq_reg;
-  reg  [     SEQ_W-1:0] act_done_seq_reg;
-  reg  [     SEQ_W-1:0] act_rel_seq_reg;
-
-  wire                  af_accept = af_valid_reg & af_ready;
-  wire [     SEQ_W-1:0] act_used = af_seq_reg - act_rel_seq_reg;
-  wire                  af_raise = region_valid & (act_used < 2'd2);
-
-  assign region_ready = af_accept;
-
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      af_valid_reg     <= 1'b0;
-      af_seq_reg       <= {SEQ_W{1'b0}};
-      act_done_seq_reg <= {SEQ_W{1'b0}};
-    end else begin
-      af_valid_reg <= go & (af_valid_reg ? ~af_ready : af_raise);
-      if (af_accept) af_seq_reg <= af_seq_reg + 1'b1;
-      if (af_done) act_done_seq_reg <= act_done_seq_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (~af_valid_reg) begin
-      af_half_reg <= af_seq_reg[0];
-      af_iy0_reg  <= {1'b0, region_ty0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
-      af_ix0_reg  <= {1'b0, region_tx0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
-      af_rows_reg <= {region_th, 1'b0} + 5'd2;
-      af_cols_reg <= {region_tw, 1'b0} + 5'd2;
-    end
-  end
-
-  assign af_valid = af_valid_reg;
-  assign af_half  = af_half_reg;
-  assign af_iy0   = af_iy0_reg;
-  assign af_ix0   = af_ix0_reg;
-  assign af_rows  = af_rows_reg;
-  assign af_cols  = af_cols_reg;
-
   // =========================================================================
-  // Weight fills, one k-group after another
+  // Pass records, V fill, drain and write-out
   // =========================================================================
-  reg                 wf_valid_reg;
-  reg                 wf_half_reg;
-  reg  [ SK_KB_W-1:0] wf_kb0_reg;
-  reg  [SK_NKB_W-1:0] wf_nkb_reg;
-  reg  [ SK_KB_W-1:0] wf_next_kb0_reg;
-  reg  [  RCNT_W-1:0] wf_region_reg;
-  reg                 wf_finished_reg;
-  reg  [   SEQ_W-1:0] wf_seq_reg;
-  reg  [   SEQ_W-1:0] wt_done_seq_reg;
-  reg  [   SEQ_W-1:0] wt_rel_seq_reg;
+  wire [         SEQ_W-1:0] v_rel_seq;
+  wire [         SEQ_W-1:0] vf_done_seq;
+  wire [       RING_AW-1:0] is_rd_ptr;
+  wire [               3:0] is_rd_ntiles;
+  wire [      SK_NKB_W-1:0] is_rd_nkb;
+  wire [         SEQ_W-1:0] is_rd_wt_seq;
+  wire [       RING_AW-1:0] log_rd_ptr;
+  wire [     SK_TILE_W-1:0] log_rd_ty0;
+  wire [     SK_TILE_W-1:0] log_rd_tx0;
+  wire [SK_SLOTS*LOC_W-1:0] log_rd_ly;
+  wire [SK_SLOTS*LOC_W-1:0] log_rd_lx;
+  wire [    RING_DEPTH-1:0] charge;
+  wire [       RING_AW-1:0] vf_pass;
+  wire [       RING_AW-1:0] dr_pass;
+  wire                      dr_running;
+  wire [       RING_AW-1:0] wo_pass;
+  wire [       RING_AW-1:0] commit_pass;
+  wire [         PTR_W-1:0] acc_done_ptr;
 
-  wire [ SK_KB_W-1:0] cfg_nkb_wide = {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
-  wire                wf_accept = wf_valid_reg & wf_ready;
-  wire [   SEQ_W-1:0] wt_used = wf_seq_reg - wt_rel_seq_reg;
-  wire                wf_raise = ~wf_finished_reg & (wt_used < 2'd2);
-  wire [ SK_KB_W-1:0] wf_left = cfg_kb - wf_next_kb0_reg;
-  wire                wf_kg_last = (wf_left <= cfg_nkb_wide);
-  wire                wf_region_last = one_kgroup | (wf_region_reg + 1'b1 == region_count);
+  // No pass commits once a stop has begun
+  wire                      commit_en = (state_reg == ST_RUN) & ~trigger & ~timeout;
 
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      wf_valid_reg    <= 1'b0;
-      wf_finished_reg <= 1'b0;
-      wf_seq_reg      <= {SEQ_W{1'b0}};
-      wt_done_seq_reg <= {SEQ_W{1'b0}};
-      wf_next_kb0_reg <= {SK_KB_W{1'b0}};
-      wf_region_reg   <= {RCNT_W{1'b0}};
-    end else begin
-      wf_valid_reg <= go & (wf_valid_reg ? ~wf_ready : wf_raise);
-      if (wf_accept) begin
-        wf_seq_reg <= wf_seq_reg + 1'b1;
-        if (wf_kg_last) begin
-          wf_next_kb0_reg <= {SK_KB_W{1'b0}};
-          wf_region_reg   <= wf_region_reg + 1'b1;
-          wf_finished_reg <= wf_region_last;
-        end else begin
-          wf_next_kb0_reg <= wf_next_kb0_reg + cfg_nkb_wide;
-        end
-      end
-      if (wf_done) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (~wf_valid_reg) begin
-      wf_half_reg <= wf_seq_reg[0];
-      wf_kb0_reg  <= wf_next_kb0_reg;
-      wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
-    end
-  end
-
-  assign wf_valid = wf_valid_reg;
-  assign wf_half  = wf_half_reg;
-  assign wf_kb0   = wf_kb0_reg;
-  assign wf_nkb   = wf_nkb_reg;
-
-  // =========================================================================
-  // V fills, one chunk after another
-  // =========================================================================
-  reg vf_valid_reg;
-  reg vf_busy_reg;
-  reg [PTR_W-1:0] vf_ptr_reg;
-  reg [SK_CB_W-1:0] vf_next_cb0_reg;
-  reg [RING_AW-1:0] vf_pass_reg;
-  reg [SEQ_W-1:0] vf_seq_reg;
-  reg [SEQ_W-1:0] vf_done_seq_reg;
-  reg vf_act_half_reg;
-  reg vf_v_half_reg;
-  reg [3:0] vf_ntiles_reg;
-  reg [SK_TILE_W-1:0] vf_reg_ty0_reg;
-  reg [SK_TILE_W-1:0] vf_reg_tx0_reg;
-  reg [TILES_W-1:0] vf_tile_y_reg;
-  reg [TILES_W-1:0] vf_tile_x_reg;
-  reg [SK_CB_W-1:0] vf_cb0_reg;
-  reg [3:0] vf_ncb_reg;
-
-  wire [SEQ_W-1:0] v_rel_seq;
-  wire [RING_AW-1:0] vf_slot = vf_ptr_reg[RING_AW-1:0];
-  wire [SEQ_W-1:0] vf_act_ahead = ring_act_seq[vf_slot] - act_rel_seq_reg;
-  wire [SEQ_W-1:0] act_filled = act_done_seq_reg - act_rel_seq_reg;
-  wire [SEQ_W-1:0] v_used = vf_seq_reg - v_rel_seq;
-  wire vf_accept = vf_valid_reg & vf_ready;
-  wire vf_raise = (vf_ptr_reg != walk_ptr_reg) & (vf_act_ahead < act_filled) & (v_used < 2'd2) &
-      ~vf_busy_reg;
-  wire [SK_CB_W-1:0] vf_cb_left = cfg_cb - vf_next_cb0_reg;
-  wire vf_pass_end = (vf_cb_left <= SK_CHUNK_CB[SK_CB_W-1:0]);
-
-  assign vf_busy = vf_busy_reg | vf_valid_reg;
-
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      vf_valid_reg    <= 1'b0;
-      vf_busy_reg     <= 1'b0;
-      vf_ptr_reg      <= {PTR_W{1'b0}};
-      vf_next_cb0_reg <= {SK_CB_W{1'b0}};
-      vf_seq_reg      <= {SEQ_W{1'b0}};
-      vf_done_seq_reg <= {SEQ_W{1'b0}};
-    end else begin
-      vf_valid_reg <= vf_valid_reg ? ~vf_ready : (go & vf_raise);
-      if (vf_accept) begin
-        vf_busy_reg <= 1'b1;
-        vf_seq_reg  <= vf_seq_reg + 1'b1;
-        if (vf_pass_end) begin
-          vf_next_cb0_reg <= {SK_CB_W{1'b0}};
-          vf_ptr_reg      <= vf_ptr_reg + 1'b1;
-        end else begin
-          vf_next_cb0_reg <= vf_next_cb0_reg + SK_CHUNK_CB[SK_CB_W-1:0];
-        end
-      end else if (vf_done) begin
-        vf_busy_reg <= 1'b0;
-      end
-      if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (vf_accept) vf_pass_reg <= vf_slot;
-  end
-
-  // Command fields
-  wire [TILES_W-1:0] vf_ring_ty;
-  wire [TILES_W-1:0] vf_ring_tx;
-
-  generate
-    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_vf_tile
-      wire live = (g < ring_ntiles[vf_slot]);
-      wire [LOC_W-1:0] ly = ring_ly[vf_slot][g*LOC_W+:LOC_W];
-      wire [LOC_W-1:0] lx = ring_lx[vf_slot][g*LOC_W+:LOC_W];
-      assign vf_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
-          (ring_ty0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
-      assign vf_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
-          (ring_tx0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (~vf_valid_reg) begin
-      vf_act_half_reg <= ring_act_seq[vf_slot][0];
-      vf_v_half_reg   <= vf_seq_reg[0];
-      vf_ntiles_reg   <= ring_ntiles[vf_slot];
-      vf_reg_ty0_reg  <= ring_ty0[vf_slot];
-      vf_reg_tx0_reg  <= ring_tx0[vf_slot];
-      vf_tile_y_reg   <= vf_ring_ty;
-      vf_tile_x_reg   <= vf_ring_tx;
-      vf_cb0_reg      <= vf_next_cb0_reg;
-      vf_ncb_reg      <= vf_pass_end ? vf_cb_left[3:0] : SK_CHUNK_CB[3:0];
-    end
-  end
-
-  assign vf_valid    = vf_valid_reg;
-  assign vf_act_half = vf_act_half_reg;
-  assign vf_v_half   = vf_v_half_reg;
-  assign vf_ntiles   = vf_ntiles_reg;
-  assign vf_reg_ty0  = vf_reg_ty0_reg;
-  assign vf_reg_tx0  = vf_reg_tx0_reg;
-  assign vf_tile_y   = vf_tile_y_reg;
-  assign vf_tile_x   = vf_tile_x_reg;
-  assign vf_cb0      = vf_cb0_reg;
-  assign vf_ncb      = vf_ncb_reg;
+  sk_seq_pass u_pass (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (job_accept),
+      .go           (go),
+      .write_go     (write_go),
+      .flush_next   (flush_next),
+      .commit_en    (commit_en),
+      .cfg_cb       (cfg_cb),
+      .push_valid   (push_valid),
+      .push_ready   (push_ready),
+      .push_ty0     (push_ty0),
+      .push_tx0     (push_tx0),
+      .push_ntiles  (push_ntiles),
+      .push_ly      (push_ly),
+      .push_lx      (push_lx),
+      .push_kb0     (push_kb0),
+      .push_nkb     (push_nkb),
+      .push_act_seq (push_act_seq),
+      .push_wt_seq  (push_wt_seq),
+      .push_wt_last (push_wt_last),
+      .push_act_last(push_act_last),
+      .walk_ptr     (walk_ptr),
+      .commit_ptr   (commit_ptr),
+      .retire_ptr   (retire_ptr),
+      .act_done_seq (act_done_seq),
+      .act_rel_seq  (act_rel_seq),
+      .wt_rel_seq   (wt_rel_seq),
+      .v_rel_seq    (v_rel_seq),
+      .vf_done_seq  (vf_done_seq),
+      .acc_done_ptr (acc_done_ptr),
+      .issue_ptr    (is_rd_ptr),
+      .issue_ntiles (is_rd_ntiles),
+      .issue_nkb    (is_rd_nkb),
+      .issue_wt_seq (is_rd_wt_seq),
+      .log_ptr      (log_rd_ptr),
+      .log_ty0      (log_rd_ty0),
+      .log_tx0      (log_rd_tx0),
+      .log_ly       (log_rd_ly),
+      .log_lx       (log_rd_lx),
+      .charge       (charge),
+      .vf_pass      (vf_pass),
+      .vf_busy      (vf_busy),
+      .dr_pass      (dr_pass),
+      .dr_running   (dr_running),
+      .dr_busy      (dr_busy),
+      .wo_pass      (wo_pass),
+      .commit_pass  (commit_pass),
+      .vf_valid     (vf_valid),
+      .vf_ready     (vf_ready),
+      .vf_act_half  (vf_act_half),
+      .vf_v_half    (vf_v_half),
+      .vf_ntiles    (vf_ntiles),
+      .vf_reg_ty0   (vf_reg_ty0),
+      .vf_reg_tx0   (vf_reg_tx0),
+      .vf_tile_y    (vf_tile_y),
+      .vf_tile_x    (vf_tile_x),
+      .vf_cb0       (vf_cb0),
+      .vf_ncb       (vf_ncb),
+      .vf_done      (vf_done),
+      .dr_valid     (dr_valid),
+      .dr_ready     (dr_ready),
+      .dr_acc_half  (dr_acc_half),
+      .dr_stg_half  (dr_stg_half),
+      .dr_par_half  (dr_par_half),
+      .dr_ntiles    (dr_ntiles),
+      .dr_kb0       (dr_kb0),
+      .dr_nkb       (dr_nkb),
+      .dr_cnt_expect(dr_cnt_expect),
+      .dr_done      (dr_done),
+      .wo_valid     (wo_valid),
+      .wo_ready     (wo_ready),
+      .wo_stg_half  (wo_stg_half),
+      .wo_ntiles    (wo_ntiles),
+      .wo_tile_y    (wo_tile_y),
+      .wo_tile_x    (wo_tile_x),
+      .wo_kb0       (wo_kb0),
+      .wo_nkb       (wo_nkb),
+      .wo_read_done (wo_read_done),
+      .wo_retired   (wo_retired)
+  );
 
   // =========================================================================
   // Accumulate issue
   // =========================================================================
-  wire [RING_AW-1:0] is_rd_ptr;
   wire [RING_AW-1:0] wx_pass;
   wire [RING_AW-1:0] cl_pass;
 
@@ -839,16 +697,16 @@ module sk_seq (
       .start         (job_start),
       .halt          (~go),
       .cfg_cb        (cfg_cb),
-      .walk_ptr      (walk_ptr_reg),
+      .walk_ptr      (walk_ptr),
       .walk_done     (walk_done),
       .rd_ptr        (is_rd_ptr),
-      .rd_ntiles     (ring_ntiles[is_rd_ptr]),
-      .rd_nkb        (ring_nkb[is_rd_ptr]),
-      .rd_wt_seq     (ring_wt_seq[is_rd_ptr]),
-      .wt_rel_seq    (wt_rel_seq_reg),
-      .wt_done_seq   (wt_done_seq_reg),
-      .vf_done_seq   (vf_done_seq_reg),
-      .commit_ptr    (commit_ptr_reg),
+      .rd_ntiles     (is_rd_ntiles),
+      .rd_nkb        (is_rd_nkb),
+      .rd_wt_seq     (is_rd_wt_seq),
+      .wt_rel_seq    (wt_rel_seq),
+      .wt_done_seq   (wt_done_seq),
+      .vf_done_seq   (vf_done_seq),
+      .commit_ptr    (commit_ptr),
       .v_rel_seq     (v_rel_seq),
       .wx_pass       (wx_pass),
       .cl_pass       (cl_pass),
@@ -901,152 +759,12 @@ module sk_seq (
     end
   end
 
-  assign quiet = (quiet_reg == QUIET_CYCLES[QUIET_W-1:0]);
+  assign acc_done_ptr = acc_done_ptr_reg;
+  assign quiet        = (quiet_reg == QUIET_CYCLES[QUIET_W-1:0]);
 
   // =========================================================================
-  // Drain and commit
+  // Fault log
   // =========================================================================
-  reg                 dr_valid_reg;
-  reg                 dr_busy_reg;
-  reg  [   PTR_W-1:0] dr_ptr_reg;
-  reg  [ RING_AW-1:0] dr_pass_reg;
-  reg                 dr_half_reg;
-  reg                 dr_par_half_reg;
-  reg  [         3:0] dr_ntiles_reg;
-  reg  [ SK_KB_W-1:0] dr_kb0_reg;
-  reg  [SK_NKB_W-1:0] dr_nkb_reg;
-  reg  [SK_CNT_W-1:0] dr_cnt_expect_reg;
-  reg  [   PTR_W-1:0] wo_rd_ptr_reg;
-
-  wire [ RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
-  wire [   PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
-  wire                dr_accept = dr_valid_reg & dr_ready;
-  wire                dr_raise = (dr_ptr_reg != acc_done_ptr_reg) & (stg_used < 2) & ~dr_busy_reg;
-
-  // A pass commits at the end of its drain unless a stop has begun, since
-  // every fault stops the job in this version.
-  wire                commit = dr_done & (state_reg == ST_RUN) & ~trigger & ~timeout;
-
-  assign dr_busy = dr_busy_reg | dr_valid_reg;
-
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      dr_valid_reg    <= 1'b0;
-      dr_busy_reg     <= 1'b0;
-      dr_ptr_reg      <= {PTR_W{1'b0}};
-      commit_ptr_reg  <= {PTR_W{1'b0}};
-      act_rel_seq_reg <= {SEQ_W{1'b0}};
-      wt_rel_seq_reg  <= {SEQ_W{1'b0}};
-    end else begin
-      dr_valid_reg <= dr_valid_reg ? ~dr_ready : (go & dr_raise);
-      if (dr_accept) begin
-        dr_busy_reg <= 1'b1;
-        dr_ptr_reg  <= dr_ptr_reg + 1'b1;
-      end else if (dr_done) begin
-        dr_busy_reg <= 1'b0;
-      end
-      if (commit) begin
-        commit_ptr_reg <= commit_ptr_reg + 1'b1;
-        if (ring_act_last[commit_slot]) act_rel_seq_reg <= act_rel_seq_reg + 1'b1;
-        if (ring_wt_last[commit_slot]) wt_rel_seq_reg <= wt_rel_seq_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dr_accept) dr_pass_reg <= dr_slot;
-  end
-
-  always @(posedge clk) begin
-    if (~dr_valid_reg) begin
-      dr_half_reg       <= dr_ptr_reg[0];
-      dr_par_half_reg   <= ring_wt_seq[dr_slot][0];
-      dr_ntiles_reg     <= ring_ntiles[dr_slot];
-      dr_kb0_reg        <= ring_kb0[dr_slot];
-      dr_nkb_reg        <= ring_nkb[dr_slot];
-      dr_cnt_expect_reg <= cfg_cb;
-    end
-  end
-
-  assign dr_valid      = dr_valid_reg;
-  assign dr_acc_half   = dr_half_reg;
-  assign dr_stg_half   = dr_half_reg;
-  assign dr_par_half   = dr_par_half_reg;
-  assign dr_ntiles     = dr_ntiles_reg;
-  assign dr_kb0        = dr_kb0_reg;
-  assign dr_nkb        = dr_nkb_reg;
-  assign dr_cnt_expect = dr_cnt_expect_reg;
-
-  // =========================================================================
-  // Write-out and retirement
-  // =========================================================================
-  reg                 wo_valid_reg;
-  reg  [   PTR_W-1:0] wo_ptr_reg;
-  reg                 wo_stg_half_reg;
-  reg  [         3:0] wo_ntiles_reg;
-  reg  [ TILES_W-1:0] wo_tile_y_reg;
-  reg  [ TILES_W-1:0] wo_tile_x_reg;
-  reg  [ SK_KB_W-1:0] wo_kb0_reg;
-  reg  [SK_NKB_W-1:0] wo_nkb_reg;
-
-  wire [ RING_AW-1:0] wo_slot = wo_ptr_reg[RING_AW-1:0];
-  wire                wo_accept = wo_valid_reg & wo_ready;
-  wire                wo_raise = (wo_ptr_reg != commit_ptr_reg);
-
-  always @(posedge clk) begin
-    if (rst | job_accept) begin
-      wo_valid_reg   <= 1'b0;
-      wo_ptr_reg     <= {PTR_W{1'b0}};
-      wo_rd_ptr_reg  <= {PTR_W{1'b0}};
-      retire_ptr_reg <= {PTR_W{1'b0}};
-    end else begin
-      wo_valid_reg <= wo_valid_reg ? (~wo_ready & ~flush_next) : (write_go & wo_raise);
-      if (wo_accept) wo_ptr_reg <= wo_ptr_reg + 1'b1;
-      if (wo_read_done) wo_rd_ptr_reg <= wo_rd_ptr_reg + 1'b1;
-      if (wo_retired) retire_ptr_reg <= retire_ptr_reg + 1'b1;
-    end
-  end
-
-  wire [TILES_W-1:0] wo_ring_ty;
-  wire [TILES_W-1:0] wo_ring_tx;
-
-  generate
-    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_wo_tile
-      wire live = (g < ring_ntiles[wo_slot]);
-      wire [LOC_W-1:0] ly = ring_ly[wo_slot][g*LOC_W+:LOC_W];
-      wire [LOC_W-1:0] lx = ring_lx[wo_slot][g*LOC_W+:LOC_W];
-      assign wo_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
-          (ring_ty0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
-      assign wo_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
-          (ring_tx0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (~wo_valid_reg) begin
-      wo_stg_half_reg <= wo_ptr_reg[0];
-      wo_ntiles_reg   <= ring_ntiles[wo_slot];
-      wo_tile_y_reg   <= wo_ring_ty;
-      wo_tile_x_reg   <= wo_ring_tx;
-      wo_kb0_reg      <= ring_kb0[wo_slot];
-      wo_nkb_reg      <= ring_nkb[wo_slot];
-    end
-  end
-
-  assign wo_valid    = wo_valid_reg;
-  assign wo_stg_half = wo_stg_half_reg;
-  assign wo_ntiles   = wo_ntiles_reg;
-  assign wo_tile_y   = wo_tile_y_reg;
-  assign wo_tile_x   = wo_tile_x_reg;
-  assign wo_kb0      = wo_kb0_reg;
-  assign wo_nkb      = wo_nkb_reg;
-
-  // =========================================================================
-  // Fault log and failure counts
-  // =========================================================================
-  wire [   RING_AW-1:0] log_rd_ptr;
-  wire [RING_DEPTH-1:0] charge;
-
   sk_seq_log u_log (
       .clk             (clk),
       .rst             (rst),
@@ -1072,19 +790,19 @@ module sk_seq (
       .out_err_syndrome(out_err_syndrome),
       .bus_err_valid   (bus_err_valid),
       .bus_err_addr    (bus_err_addr[31:0]),
-      .vf_pass         (vf_pass_reg),
+      .vf_pass         (vf_pass),
       .acc_pass        (acc_chk_ptr_reg[RING_AW-1:0]),
       .wx_pass         (wx_pass),
       .cl_pass         (cl_pass),
-      .dr_pass         (dr_pass_reg),
-      .dr_busy         (dr_busy_reg),
-      .wo_pass         (wo_rd_ptr_reg[RING_AW-1:0]),
-      .commit_pass     (commit_slot),
+      .dr_pass         (dr_pass),
+      .dr_busy         (dr_running),
+      .wo_pass         (wo_pass),
+      .commit_pass     (commit_pass),
       .rd_ptr          (log_rd_ptr),
-      .rd_ty0          (ring_ty0[log_rd_ptr]),
-      .rd_tx0          (ring_tx0[log_rd_ptr]),
-      .rd_ly           (ring_ly[log_rd_ptr]),
-      .rd_lx           (ring_lx[log_rd_ptr]),
+      .rd_ty0          (log_rd_ty0),
+      .rd_tx0          (log_rd_tx0),
+      .rd_ly           (log_rd_ly),
+      .rd_lx           (log_rd_lx),
       .charge          (charge),
       .pending         (log_pending),
       .log_valid       (log_valid),
@@ -1094,23 +812,5 @@ module sk_seq (
       .log_kind        (log_kind),
       .log_syndrome    (log_syndrome)
   );
-
-  // A pass's count clears only when that pass commits or its record is
-  // written for a new pass.
-  always @(posedge clk) begin
-    if (rst) begin
-      for (n = 0; n < RING_DEPTH; n = n + 1) begin
-        ring_fails[n] <= 2'd0;
-      end
-    end else begin
-      for (n = 0; n < RING_DEPTH; n = n + 1) begin
-        if ((push & (walk_slot == n[RING_AW-1:0])) | (commit & (commit_slot == n[RING_AW-1:0]))) begin
-          ring_fails[n] <= 2'd0;
-        end else if (charge[n] & (ring_fails[n] != 2'd3)) begin
-          ring_fails[n] <= ring_fails[n] + 1'b1;
-        end
-      end
-    end
-  end
 
 endmodule

@@ -1,0 +1,220 @@
+// ---------------------------------------------------------------------------
+// sk_seq_fill.v : activation and weight fill commands
+// ---------------------------------------------------------------------------
+module sk_seq_fill (
+    clk,
+    rst,
+    clear,
+    start,
+    go,
+    cfg_pad,
+    cfg_kb,
+    cfg_nkb,
+    tiles_y,
+    tiles_x,
+    regions_y,
+    regions_x,
+    region_count,
+    side_w_log,
+    side_h_log,
+    one_kgroup,
+    act_rel_seq,
+    wt_rel_seq,
+    act_done_seq,
+    wt_done_seq,
+    regions_done,
+    af_valid,
+    af_ready,
+    af_half,
+    af_iy0,
+    af_ix0,
+    af_rows,
+    af_cols,
+    af_done,
+    wf_valid,
+    wf_ready,
+    wf_half,
+    wf_kb0,
+    wf_nkb,
+    wf_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SEQ_W = 2;
+  localparam integer SIDE_W = 4;
+  localparam integer RCNT_W = 2 * SK_TILE_W;
+
+  input wire clk;
+  input wire rst;
+  input wire clear;
+  input wire start;
+  input wire go;
+  input wire cfg_pad;
+  input wire [SK_KB_W-1:0] cfg_kb;
+  input wire [SK_NKB_W-1:0] cfg_nkb;
+  input wire [SK_TILE_W-1:0] tiles_y;
+  input wire [SK_TILE_W-1:0] tiles_x;
+  input wire [SK_TILE_W-1:0] regions_y;
+  input wire [SK_TILE_W-1:0] regions_x;
+  input wire [RCNT_W-1:0] region_count;
+  input wire [1:0] side_w_log;
+  input wire [1:0] side_h_log;
+  input wire one_kgroup;
+  input wire [SEQ_W-1:0] act_rel_seq;
+  input wire [SEQ_W-1:0] wt_rel_seq;
+  output wire [SEQ_W-1:0] act_done_seq;
+  output wire [SEQ_W-1:0] wt_done_seq;
+  output wire regions_done;
+  output wire af_valid;
+  input wire af_ready;
+  output wire af_half;
+  output wire [SK_COORD_W-1:0] af_iy0;
+  output wire [SK_COORD_W-1:0] af_ix0;
+  output wire [4:0] af_rows;
+  output wire [4:0] af_cols;
+  input wire af_done;
+  output wire wf_valid;
+  input wire wf_ready;
+  output wire wf_half;
+  output wire [SK_KB_W-1:0] wf_kb0;
+  output wire [SK_NKB_W-1:0] wf_nkb;
+  input wire wf_done;
+
+  // =========================================================================
+  // Activation fills, one region after another
+  // =========================================================================
+  wire                 region_valid;
+  wire                 region_ready;
+  wire [SK_TILE_W-1:0] region_ty0;
+  wire [SK_TILE_W-1:0] region_tx0;
+  wire [   SIDE_W-1:0] region_th;
+  wire [   SIDE_W-1:0] region_tw;
+
+  sk_seq_zwalk u_af_walk (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (start),
+      .tiles_y     (tiles_y),
+      .tiles_x     (tiles_x),
+      .regions_y   (regions_y),
+      .regions_x   (regions_x),
+      .region_count(region_count),
+      .side_w_log  (side_w_log),
+      .side_h_log  (side_h_log),
+      .out_valid   (region_valid),
+      .out_ready   (region_ready),
+      .out_ty0     (region_ty0),
+      .out_tx0     (region_tx0),
+      .out_th      (region_th),
+      .out_tw      (region_tw),
+      .done        (regions_done)
+  );
+
+  reg                   af_valid_reg;
+  reg                   af_half_reg;
+  reg  [SK_COORD_W-1:0] af_iy0_reg;
+  reg  [SK_COORD_W-1:0] af_ix0_reg;
+  reg  [           4:0] af_rows_reg;
+  reg  [           4:0] af_cols_reg;
+  reg  [     SEQ_W-1:0] af_seq_reg;
+  reg  [     SEQ_W-1:0] act_done_seq_reg;
+
+  wire                  af_accept = af_valid_reg & af_ready;
+  wire [     SEQ_W-1:0] act_used = af_seq_reg - act_rel_seq;
+  wire                  af_raise = region_valid & (act_used < 2'd2);
+
+  assign region_ready = af_accept;
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      af_valid_reg     <= 1'b0;
+      af_seq_reg       <= {SEQ_W{1'b0}};
+      act_done_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      af_valid_reg <= go & (af_valid_reg ? ~af_ready : af_raise);
+      if (af_accept) af_seq_reg <= af_seq_reg + 1'b1;
+      if (af_done) act_done_seq_reg <= act_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~af_valid_reg) begin
+      af_half_reg <= af_seq_reg[0];
+      af_iy0_reg  <= {1'b0, region_ty0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+      af_ix0_reg  <= {1'b0, region_tx0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+      af_rows_reg <= {region_th, 1'b0} + 5'd2;
+      af_cols_reg <= {region_tw, 1'b0} + 5'd2;
+    end
+  end
+
+  assign af_valid     = af_valid_reg;
+  assign af_half      = af_half_reg;
+  assign af_iy0       = af_iy0_reg;
+  assign af_ix0       = af_ix0_reg;
+  assign af_rows      = af_rows_reg;
+  assign af_cols      = af_cols_reg;
+  assign act_done_seq = act_done_seq_reg;
+
+  // =========================================================================
+  // Weight fills, one k-group after another
+  // =========================================================================
+  reg                 wf_valid_reg;
+  reg                 wf_half_reg;
+  reg  [ SK_KB_W-1:0] wf_kb0_reg;
+  reg  [SK_NKB_W-1:0] wf_nkb_reg;
+  reg  [ SK_KB_W-1:0] wf_next_kb0_reg;
+  reg  [  RCNT_W-1:0] wf_region_reg;
+  reg                 wf_finished_reg;
+  reg  [   SEQ_W-1:0] wf_seq_reg;
+  reg  [   SEQ_W-1:0] wt_done_seq_reg;
+
+  wire [ SK_KB_W-1:0] cfg_nkb_wide = {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
+  wire                wf_accept = wf_valid_reg & wf_ready;
+  wire [   SEQ_W-1:0] wt_used = wf_seq_reg - wt_rel_seq;
+  wire                wf_raise = ~wf_finished_reg & (wt_used < 2'd2);
+  wire [ SK_KB_W-1:0] wf_left = cfg_kb - wf_next_kb0_reg;
+  wire                wf_kg_last = (wf_left <= cfg_nkb_wide);
+  wire                wf_region_last = one_kgroup | (wf_region_reg + 1'b1 == region_count);
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      wf_valid_reg    <= 1'b0;
+      wf_finished_reg <= 1'b0;
+      wf_seq_reg      <= {SEQ_W{1'b0}};
+      wt_done_seq_reg <= {SEQ_W{1'b0}};
+      wf_next_kb0_reg <= {SK_KB_W{1'b0}};
+      wf_region_reg   <= {RCNT_W{1'b0}};
+    end else begin
+      wf_valid_reg <= go & (wf_valid_reg ? ~wf_ready : wf_raise);
+      if (wf_accept) begin
+        wf_seq_reg <= wf_seq_reg + 1'b1;
+        if (wf_kg_last) begin
+          wf_next_kb0_reg <= {SK_KB_W{1'b0}};
+          wf_region_reg   <= wf_region_reg + 1'b1;
+          wf_finished_reg <= wf_region_last;
+        end else begin
+          wf_next_kb0_reg <= wf_next_kb0_reg + cfg_nkb_wide;
+        end
+      end
+      if (wf_done) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~wf_valid_reg) begin
+      wf_half_reg <= wf_seq_reg[0];
+      wf_kb0_reg  <= wf_next_kb0_reg;
+      wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
+    end
+  end
+
+  assign wf_valid    = wf_valid_reg;
+  assign wf_half     = wf_half_reg;
+  assign wf_kb0      = wf_kb0_reg;
+  assign wf_nkb      = wf_nkb_reg;
+  assign wt_done_seq = wt_done_seq_reg;
+
+endmodule

@@ -1,0 +1,516 @@
+// ---------------------------------------------------------------------------
+// sk_seq_pass.v : pass records, V fill, drain and write-out
+// ---------------------------------------------------------------------------
+module sk_seq_pass (
+    clk,
+    rst,
+    clear,
+    go,
+    write_go,
+    flush_next,
+    commit_en,
+    cfg_cb,
+    push_valid,
+    push_ready,
+    push_ty0,
+    push_tx0,
+    push_ntiles,
+    push_ly,
+    push_lx,
+    push_kb0,
+    push_nkb,
+    push_act_seq,
+    push_wt_seq,
+    push_wt_last,
+    push_act_last,
+    walk_ptr,
+    commit_ptr,
+    retire_ptr,
+    act_done_seq,
+    act_rel_seq,
+    wt_rel_seq,
+    v_rel_seq,
+    vf_done_seq,
+    acc_done_ptr,
+    issue_ptr,
+    issue_ntiles,
+    issue_nkb,
+    issue_wt_seq,
+    log_ptr,
+    log_ty0,
+    log_tx0,
+    log_ly,
+    log_lx,
+    charge,
+    vf_pass,
+    vf_busy,
+    dr_pass,
+    dr_running,
+    dr_busy,
+    wo_pass,
+    commit_pass,
+    vf_valid,
+    vf_ready,
+    vf_act_half,
+    vf_v_half,
+    vf_ntiles,
+    vf_reg_ty0,
+    vf_reg_tx0,
+    vf_tile_y,
+    vf_tile_x,
+    vf_cb0,
+    vf_ncb,
+    vf_done,
+    dr_valid,
+    dr_ready,
+    dr_acc_half,
+    dr_stg_half,
+    dr_par_half,
+    dr_ntiles,
+    dr_kb0,
+    dr_nkb,
+    dr_cnt_expect,
+    dr_done,
+    wo_valid,
+    wo_ready,
+    wo_stg_half,
+    wo_ntiles,
+    wo_tile_y,
+    wo_tile_x,
+    wo_kb0,
+    wo_nkb,
+    wo_read_done,
+    wo_retired
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer RING_AW = 4;
+  localparam integer RING_DEPTH = 1 << RING_AW;
+  localparam integer PTR_W = RING_AW + 1;
+  localparam integer SEQ_W = 2;
+  localparam integer LOC_W = 3;
+  localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
+
+  input wire clk;
+  input wire rst;
+  input wire clear;
+  input wire go;
+  input wire write_go;
+  input wire flush_next;
+  input wire commit_en;
+  input wire [SK_CB_W-1:0] cfg_cb;
+  input wire push_valid;
+  output wire push_ready;
+  input wire [SK_TILE_W-1:0] push_ty0;
+  input wire [SK_TILE_W-1:0] push_tx0;
+  input wire [3:0] push_ntiles;
+  input wire [SK_SLOTS*LOC_W-1:0] push_ly;
+  input wire [SK_SLOTS*LOC_W-1:0] push_lx;
+  input wire [SK_KB_W-1:0] push_kb0;
+  input wire [SK_NKB_W-1:0] push_nkb;
+  input wire [SEQ_W-1:0] push_act_seq;
+  input wire [SEQ_W-1:0] push_wt_seq;
+  input wire push_wt_last;
+  input wire push_act_last;
+  output wire [PTR_W-1:0] walk_ptr;
+  output wire [PTR_W-1:0] commit_ptr;
+  output wire [PTR_W-1:0] retire_ptr;
+  input wire [SEQ_W-1:0] act_done_seq;
+  output wire [SEQ_W-1:0] act_rel_seq;
+  output wire [SEQ_W-1:0] wt_rel_seq;
+  input wire [SEQ_W-1:0] v_rel_seq;
+  output wire [SEQ_W-1:0] vf_done_seq;
+  input wire [PTR_W-1:0] acc_done_ptr;
+  input wire [RING_AW-1:0] issue_ptr;
+  output wire [3:0] issue_ntiles;
+  output wire [SK_NKB_W-1:0] issue_nkb;
+  output wire [SEQ_W-1:0] issue_wt_seq;
+  input wire [RING_AW-1:0] log_ptr;
+  output wire [SK_TILE_W-1:0] log_ty0;
+  output wire [SK_TILE_W-1:0] log_tx0;
+  output wire [SK_SLOTS*LOC_W-1:0] log_ly;
+  output wire [SK_SLOTS*LOC_W-1:0] log_lx;
+  input wire [RING_DEPTH-1:0] charge;
+  output wire [RING_AW-1:0] vf_pass;
+  output wire vf_busy;
+  output wire [RING_AW-1:0] dr_pass;
+  output wire dr_running;
+  output wire dr_busy;
+  output wire [RING_AW-1:0] wo_pass;
+  output wire [RING_AW-1:0] commit_pass;
+  output wire vf_valid;
+  input wire vf_ready;
+  output wire vf_act_half;
+  output wire vf_v_half;
+  output wire [3:0] vf_ntiles;
+  output wire [SK_TILE_W-1:0] vf_reg_ty0;
+  output wire [SK_TILE_W-1:0] vf_reg_tx0;
+  output wire [TILES_W-1:0] vf_tile_y;
+  output wire [TILES_W-1:0] vf_tile_x;
+  output wire [SK_CB_W-1:0] vf_cb0;
+  output wire [3:0] vf_ncb;
+  input wire vf_done;
+  output wire dr_valid;
+  input wire dr_ready;
+  output wire dr_acc_half;
+  output wire dr_stg_half;
+  output wire dr_par_half;
+  output wire [3:0] dr_ntiles;
+  output wire [SK_KB_W-1:0] dr_kb0;
+  output wire [SK_NKB_W-1:0] dr_nkb;
+  output wire [SK_CNT_W-1:0] dr_cnt_expect;
+  input wire dr_done;
+  output wire wo_valid;
+  input wire wo_ready;
+  output wire wo_stg_half;
+  output wire [3:0] wo_ntiles;
+  output wire [TILES_W-1:0] wo_tile_y;
+  output wire [TILES_W-1:0] wo_tile_x;
+  output wire [SK_KB_W-1:0] wo_kb0;
+  output wire [SK_NKB_W-1:0] wo_nkb;
+  input wire wo_read_done;
+  input wire wo_retired;
+
+  integer n;
+  genvar g;
+
+  // =========================================================================
+  // Pass records
+  // =========================================================================
+  // Every pass from the walk to its retirement has a record
+  reg  [     SK_TILE_W-1:0] ring_ty0                                  [0:RING_DEPTH-1];
+  reg  [     SK_TILE_W-1:0] ring_tx0                                  [0:RING_DEPTH-1];
+  reg  [               3:0] ring_ntiles                               [0:RING_DEPTH-1];
+  reg  [SK_SLOTS*LOC_W-1:0] ring_ly                                   [0:RING_DEPTH-1];
+  reg  [SK_SLOTS*LOC_W-1:0] ring_lx                                   [0:RING_DEPTH-1];
+  reg  [       SK_KB_W-1:0] ring_kb0                                  [0:RING_DEPTH-1];
+  reg  [      SK_NKB_W-1:0] ring_nkb                                  [0:RING_DEPTH-1];
+  reg  [         SEQ_W-1:0] ring_act_seq                              [0:RING_DEPTH-1];
+  reg  [         SEQ_W-1:0] ring_wt_seq                               [0:RING_DEPTH-1];
+  reg  [    RING_DEPTH-1:0] ring_wt_last;
+  reg  [    RING_DEPTH-1:0] ring_act_last;
+  reg  [               1:0] ring_fails                                [0:RING_DEPTH-1];
+
+  reg  [         PTR_W-1:0] walk_ptr_reg;
+  reg  [         PTR_W-1:0] commit_ptr_reg;
+  reg  [         PTR_W-1:0] retire_ptr_reg;
+
+  wire [         PTR_W-1:0] ring_used = walk_ptr_reg - retire_ptr_reg;
+  wire                      push = push_valid & push_ready;
+  wire [       RING_AW-1:0] walk_slot = walk_ptr_reg[RING_AW-1:0];
+  wire [       RING_AW-1:0] commit_slot = commit_ptr_reg[RING_AW-1:0];
+
+  assign push_ready   = ~ring_used[RING_AW];
+  assign walk_ptr     = walk_ptr_reg;
+  assign commit_ptr   = commit_ptr_reg;
+  assign retire_ptr   = retire_ptr_reg;
+  assign commit_pass  = commit_slot;
+
+  assign issue_ntiles = ring_ntiles[issue_ptr];
+  assign issue_nkb    = ring_nkb[issue_ptr];
+  assign issue_wt_seq = ring_wt_seq[issue_ptr];
+  assign log_ty0      = ring_ty0[log_ptr];
+  assign log_tx0      = ring_tx0[log_ptr];
+  assign log_ly       = ring_ly[log_ptr];
+  assign log_lx       = ring_lx[log_ptr];
+
+  always @(posedge clk) begin
+    if (push) begin
+      ring_ty0[walk_slot]      <= push_ty0;
+      ring_tx0[walk_slot]      <= push_tx0;
+      ring_ntiles[walk_slot]   <= push_ntiles;
+      ring_ly[walk_slot]       <= push_ly;
+      ring_lx[walk_slot]       <= push_lx;
+      ring_kb0[walk_slot]      <= push_kb0;
+      ring_nkb[walk_slot]      <= push_nkb;
+      ring_act_seq[walk_slot]  <= push_act_seq;
+      ring_wt_seq[walk_slot]   <= push_wt_seq;
+      ring_wt_last[walk_slot]  <= push_wt_last;
+      ring_act_last[walk_slot] <= push_act_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      walk_ptr_reg <= {PTR_W{1'b0}};
+    end else if (push) begin
+      walk_ptr_reg <= walk_ptr_reg + 1'b1;
+    end
+  end
+
+  // =========================================================================
+  // V fills, one chunk after another
+  // =========================================================================
+  reg vf_valid_reg;
+  reg vf_busy_reg;
+  reg [PTR_W-1:0] vf_ptr_reg;
+  reg [SK_CB_W-1:0] vf_next_cb0_reg;
+  reg [RING_AW-1:0] vf_pass_reg;
+  reg [SEQ_W-1:0] vf_seq_reg;
+  reg [SEQ_W-1:0] vf_done_seq_reg;
+  reg vf_act_half_reg;
+  reg vf_v_half_reg;
+  reg [3:0] vf_ntiles_reg;
+  reg [SK_TILE_W-1:0] vf_reg_ty0_reg;
+  reg [SK_TILE_W-1:0] vf_reg_tx0_reg;
+  reg [TILES_W-1:0] vf_tile_y_reg;
+  reg [TILES_W-1:0] vf_tile_x_reg;
+  reg [SK_CB_W-1:0] vf_cb0_reg;
+  reg [3:0] vf_ncb_reg;
+  reg [SEQ_W-1:0] act_rel_seq_reg;
+  reg [SEQ_W-1:0] wt_rel_seq_reg;
+
+  wire [RING_AW-1:0] vf_slot = vf_ptr_reg[RING_AW-1:0];
+  wire [SEQ_W-1:0] vf_act_ahead = ring_act_seq[vf_slot] - act_rel_seq_reg;
+  wire [SEQ_W-1:0] act_filled = act_done_seq - act_rel_seq_reg;
+  wire [SEQ_W-1:0] v_used = vf_seq_reg - v_rel_seq;
+  wire vf_accept = vf_valid_reg & vf_ready;
+  wire vf_raise = (vf_ptr_reg != walk_ptr_reg) & (vf_act_ahead < act_filled) & (v_used < 2'd2) &
+      ~vf_busy_reg;
+  wire [SK_CB_W-1:0] vf_cb_left = cfg_cb - vf_next_cb0_reg;
+  wire vf_pass_end = (vf_cb_left <= SK_CHUNK_CB[SK_CB_W-1:0]);
+
+  assign vf_busy     = vf_busy_reg | vf_valid_reg;
+  assign vf_pass     = vf_pass_reg;
+  assign vf_done_seq = vf_done_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      vf_valid_reg    <= 1'b0;
+      vf_busy_reg     <= 1'b0;
+      vf_ptr_reg      <= {PTR_W{1'b0}};
+      vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+      vf_seq_reg      <= {SEQ_W{1'b0}};
+      vf_done_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      vf_valid_reg <= vf_valid_reg ? ~vf_ready : (go & vf_raise);
+      if (vf_accept) begin
+        vf_busy_reg <= 1'b1;
+        vf_seq_reg  <= vf_seq_reg + 1'b1;
+        if (vf_pass_end) begin
+          vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+          vf_ptr_reg      <= vf_ptr_reg + 1'b1;
+        end else begin
+          vf_next_cb0_reg <= vf_next_cb0_reg + SK_CHUNK_CB[SK_CB_W-1:0];
+        end
+      end else if (vf_done) begin
+        vf_busy_reg <= 1'b0;
+      end
+      if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vf_accept) vf_pass_reg <= vf_slot;
+  end
+
+  // Command fields
+  wire [TILES_W-1:0] vf_ring_ty;
+  wire [TILES_W-1:0] vf_ring_tx;
+
+  generate
+    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_vf_tile
+      wire live = (g < ring_ntiles[vf_slot]);
+      wire [LOC_W-1:0] ly = ring_ly[vf_slot][g*LOC_W+:LOC_W];
+      wire [LOC_W-1:0] lx = ring_lx[vf_slot][g*LOC_W+:LOC_W];
+      assign vf_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_ty0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
+      assign vf_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_tx0[vf_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (~vf_valid_reg) begin
+      vf_act_half_reg <= ring_act_seq[vf_slot][0];
+      vf_v_half_reg   <= vf_seq_reg[0];
+      vf_ntiles_reg   <= ring_ntiles[vf_slot];
+      vf_reg_ty0_reg  <= ring_ty0[vf_slot];
+      vf_reg_tx0_reg  <= ring_tx0[vf_slot];
+      vf_tile_y_reg   <= vf_ring_ty;
+      vf_tile_x_reg   <= vf_ring_tx;
+      vf_cb0_reg      <= vf_next_cb0_reg;
+      vf_ncb_reg      <= vf_pass_end ? vf_cb_left[3:0] : SK_CHUNK_CB[3:0];
+    end
+  end
+
+  assign vf_valid    = vf_valid_reg;
+  assign vf_act_half = vf_act_half_reg;
+  assign vf_v_half   = vf_v_half_reg;
+  assign vf_ntiles   = vf_ntiles_reg;
+  assign vf_reg_ty0  = vf_reg_ty0_reg;
+  assign vf_reg_tx0  = vf_reg_tx0_reg;
+  assign vf_tile_y   = vf_tile_y_reg;
+  assign vf_tile_x   = vf_tile_x_reg;
+  assign vf_cb0      = vf_cb0_reg;
+  assign vf_ncb      = vf_ncb_reg;
+
+  // =========================================================================
+  // Drain and commit
+  // =========================================================================
+  reg                 dr_valid_reg;
+  reg                 dr_busy_reg;
+  reg  [   PTR_W-1:0] dr_ptr_reg;
+  reg  [ RING_AW-1:0] dr_pass_reg;
+  reg                 dr_half_reg;
+  reg                 dr_par_half_reg;
+  reg  [         3:0] dr_ntiles_reg;
+  reg  [ SK_KB_W-1:0] dr_kb0_reg;
+  reg  [SK_NKB_W-1:0] dr_nkb_reg;
+  reg  [SK_CNT_W-1:0] dr_cnt_expect_reg;
+  reg  [   PTR_W-1:0] wo_rd_ptr_reg;
+
+  wire [ RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
+  wire [   PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
+  wire                dr_accept = dr_valid_reg & dr_ready;
+  wire                dr_raise = (dr_ptr_reg != acc_done_ptr) & (stg_used < 2) & ~dr_busy_reg;
+
+  // A pass commits at the end of its drain unless a stop has begun, since
+  // every fault stops the job in this version.
+  wire                commit = dr_done & commit_en;
+
+  assign dr_busy     = dr_busy_reg | dr_valid_reg;
+  assign dr_running  = dr_busy_reg;
+  assign dr_pass     = dr_pass_reg;
+  assign act_rel_seq = act_rel_seq_reg;
+  assign wt_rel_seq  = wt_rel_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      dr_valid_reg    <= 1'b0;
+      dr_busy_reg     <= 1'b0;
+      dr_ptr_reg      <= {PTR_W{1'b0}};
+      commit_ptr_reg  <= {PTR_W{1'b0}};
+      act_rel_seq_reg <= {SEQ_W{1'b0}};
+      wt_rel_seq_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      dr_valid_reg <= dr_valid_reg ? ~dr_ready : (go & dr_raise);
+      if (dr_accept) begin
+        dr_busy_reg <= 1'b1;
+        dr_ptr_reg  <= dr_ptr_reg + 1'b1;
+      end else if (dr_done) begin
+        dr_busy_reg <= 1'b0;
+      end
+      if (commit) begin
+        commit_ptr_reg <= commit_ptr_reg + 1'b1;
+        if (ring_act_last[commit_slot]) act_rel_seq_reg <= act_rel_seq_reg + 1'b1;
+        if (ring_wt_last[commit_slot]) wt_rel_seq_reg <= wt_rel_seq_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dr_accept) dr_pass_reg <= dr_slot;
+  end
+
+  always @(posedge clk) begin
+    if (~dr_valid_reg) begin
+      dr_half_reg       <= dr_ptr_reg[0];
+      dr_par_half_reg   <= ring_wt_seq[dr_slot][0];
+      dr_ntiles_reg     <= ring_ntiles[dr_slot];
+      dr_kb0_reg        <= ring_kb0[dr_slot];
+      dr_nkb_reg        <= ring_nkb[dr_slot];
+      dr_cnt_expect_reg <= cfg_cb;
+    end
+  end
+
+  assign dr_valid      = dr_valid_reg;
+  assign dr_acc_half   = dr_half_reg;
+  assign dr_stg_half   = dr_half_reg;
+  assign dr_par_half   = dr_par_half_reg;
+  assign dr_ntiles     = dr_ntiles_reg;
+  assign dr_kb0        = dr_kb0_reg;
+  assign dr_nkb        = dr_nkb_reg;
+  assign dr_cnt_expect = dr_cnt_expect_reg;
+
+  // =========================================================================
+  // Write-out and retirement
+  // =========================================================================
+  reg                 wo_valid_reg;
+  reg  [   PTR_W-1:0] wo_ptr_reg;
+  reg                 wo_stg_half_reg;
+  reg  [         3:0] wo_ntiles_reg;
+  reg  [ TILES_W-1:0] wo_tile_y_reg;
+  reg  [ TILES_W-1:0] wo_tile_x_reg;
+  reg  [ SK_KB_W-1:0] wo_kb0_reg;
+  reg  [SK_NKB_W-1:0] wo_nkb_reg;
+
+  wire [ RING_AW-1:0] wo_slot = wo_ptr_reg[RING_AW-1:0];
+  wire                wo_accept = wo_valid_reg & wo_ready;
+  wire                wo_raise = (wo_ptr_reg != commit_ptr_reg);
+
+  assign wo_pass = wo_rd_ptr_reg[RING_AW-1:0];
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      wo_valid_reg   <= 1'b0;
+      wo_ptr_reg     <= {PTR_W{1'b0}};
+      wo_rd_ptr_reg  <= {PTR_W{1'b0}};
+      retire_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      wo_valid_reg <= wo_valid_reg ? (~wo_ready & ~flush_next) : (write_go & wo_raise);
+      if (wo_accept) wo_ptr_reg <= wo_ptr_reg + 1'b1;
+      if (wo_read_done) wo_rd_ptr_reg <= wo_rd_ptr_reg + 1'b1;
+      if (wo_retired) retire_ptr_reg <= retire_ptr_reg + 1'b1;
+    end
+  end
+
+  wire [TILES_W-1:0] wo_ring_ty;
+  wire [TILES_W-1:0] wo_ring_tx;
+
+  generate
+    for (g = 0; g < SK_SLOTS; g = g + 1) begin : g_wo_tile
+      wire live = (g < ring_ntiles[wo_slot]);
+      wire [LOC_W-1:0] ly = ring_ly[wo_slot][g*LOC_W+:LOC_W];
+      wire [LOC_W-1:0] lx = ring_lx[wo_slot][g*LOC_W+:LOC_W];
+      assign wo_ring_ty[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_ty0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, ly}) : {SK_TILE_W{1'b0}};
+      assign wo_ring_tx[g*SK_TILE_W+:SK_TILE_W] = live ?
+          (ring_tx0[wo_slot] | {{(SK_TILE_W - LOC_W) {1'b0}}, lx}) : {SK_TILE_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (~wo_valid_reg) begin
+      wo_stg_half_reg <= wo_ptr_reg[0];
+      wo_ntiles_reg   <= ring_ntiles[wo_slot];
+      wo_tile_y_reg   <= wo_ring_ty;
+      wo_tile_x_reg   <= wo_ring_tx;
+      wo_kb0_reg      <= ring_kb0[wo_slot];
+      wo_nkb_reg      <= ring_nkb[wo_slot];
+    end
+  end
+
+  assign wo_valid    = wo_valid_reg;
+  assign wo_stg_half = wo_stg_half_reg;
+  assign wo_ntiles   = wo_ntiles_reg;
+  assign wo_tile_y   = wo_tile_y_reg;
+  assign wo_tile_x   = wo_tile_x_reg;
+  assign wo_kb0      = wo_kb0_reg;
+  assign wo_nkb      = wo_nkb_reg;
+
+  // =========================================================================
+  // Failure counts
+  // =========================================================================
+  // A pass's count clears only when that pass commits or its record is
+  // written for a new pass.
+  always @(posedge clk) begin
+    if (rst) begin
+      for (n = 0; n < RING_DEPTH; n = n + 1) begin
+        ring_fails[n] <= 2'd0;
+      end
+    end else begin
+      for (n = 0; n < RING_DEPTH; n = n + 1) begin
+        if ((push & (walk_slot == n[RING_AW-1:0])) | (commit & (commit_slot == n[RING_AW-1:0]))) begin
+          ring_fails[n] <= 2'd0;
+        end else if (charge[n] & (ring_fails[n] != 2'd3)) begin
+          ring_fails[n] <= ring_fails[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
