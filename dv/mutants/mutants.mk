@@ -1,0 +1,21 @@
+# ---------------------------------------------------------------------------
+# mutants.mk : mutant runs against the committed table
+# ---------------------------------------------------------------------------
+
+BUILD        ?= build
+PYTHON       ?= python3
+
+# At most three mutants build at a time; MUTANT_UNITS picks units (comma list)
+MUTANT_JOBS  ?= 3
+MUTANT_UNITS ?=
+MUTANT_OPT   ?= -O1
+
+.PHONY: mutants mutants-check
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mut --jobs $(MUTANT_JOBS) --opt=$(MUTANT_OPT) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# Every row's line is still in the RTL
+mutants-check:
+	$(PYTHON) dv/mutants/run.py --check

@@ -1,0 +1,395 @@
+#!/usr/bin/env python3
+# ---------------------------------------------------------------------------
+# run.py : applies each mutant to a copy and runs its test
+# ---------------------------------------------------------------------------
+"""Run the mutants of dv/mutants/mutants.tsv and tally kills per unit.
+
+Every mutant is applied to its own copy of the tree under the build folder,
+never to rtl/. A unit test (unit:<name>) runs through dv/unit/Makefile, a
+top-level test (top:<test>) is built by the top Makefile's testbench recipe
+and run on every seed that dv/run_tests.py names for the test, stopping at the
+first failing seed. The clean tree is built and run first for every test in
+use; a test that fails on the clean tree can kill nothing, so its mutants
+count as failures of the run.
+
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog. A build error is no kill (the row leaves the table), and neither is
+a wall-clock time-out.
+"""
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import pathlib
+import queue
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+sys.dont_write_bytecode = True
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+COPY_ITEMS = ["Makefile", "rtl", "dv", "include"]
+
+# Unit testbench targets and the binary each one builds
+UNIT_BINARIES = {"secded": "Vtb_secded", "xform": "Vtb_xform", "cluster": "Vtb_cluster"}
+
+FAIL_LINE = re.compile(r"\bFAIL\b|%Error|%Fatal|watchdog|Assertion failed")
+
+
+def load_module(name, path):
+    spec = importlib.util.spec_from_file_location(name, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+draw = load_module("draw", HERE / "draw.py")
+
+
+# ---------------------------------------------------------------------------
+# Table rows and their lines
+# ---------------------------------------------------------------------------
+def locate(row, source):
+    """(file, line) of the row's old text in the clean tree, or None when the
+    line is gone. A line that moved is found by its text, nearest first, in
+    its own file and then in the other files of its unit."""
+    number = int(row["line"])
+    others = [f for pattern in draw.UNITS[row["unit"]][0]
+              for f in sorted(str(p.relative_to(source)) for p in source.glob(pattern))]
+    for path in [row["file"]] + [f for f in others if f != row["file"]]:
+        if not (source / path).exists():
+            continue
+        lines = (source / path).read_text().splitlines()
+        if path == row["file"] and 0 < number <= len(lines) and \
+                lines[number - 1].strip() == row["old"]:
+            return path, number
+        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if hits:
+            return path, min(hits, key=lambda n: abs(n - number))
+    return None
+
+
+def apply_mutant(copy_root, row, where):
+    path = copy_root / where[0]
+    number = where[1]
+    lines = path.read_text().split("\n")
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+
+
+# ---------------------------------------------------------------------------
+# Copies, builds and runs
+# ---------------------------------------------------------------------------
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.source = pathlib.Path(args.source).resolve()
+        self.build = pathlib.Path(args.build).resolve()
+        self.logs = self.build / "logs"
+        self.logs.mkdir(parents=True, exist_ok=True)
+        self.slots = queue.Queue()
+        for index in range(args.jobs):
+            self.slots.put(self.build / f"slot{index}")
+        self.lock = threading.Lock()
+        self.baseline = {}
+        self.env = dict(os.environ)
+        if args.ccache and shutil.which("ccache"):
+            self.env["OBJCACHE"] = "ccache"
+            self.env.setdefault("CCACHE_DIR", str(self.build / "ccache"))
+            # copies differ only in their folder, so paths are hashed relative to it
+            self.env["CCACHE_BASEDIR"] = str(self.build)
+            # Verilator compiles through a precompiled header
+            self.env.setdefault("CCACHE_SLOPPINESS",
+                                "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+        self.tests = load_module("run_tests", self.source / "dv" / "run_tests.py")
+
+    def fresh_copy(self, slot):
+        (slot / "build").mkdir(parents=True, exist_ok=True)
+        for item in COPY_ITEMS:
+            target = slot / item
+            if target.is_dir():
+                shutil.rmtree(target)
+            elif target.exists():
+                target.unlink()
+            source = self.source / item
+            if source.is_dir():
+                shutil.copytree(source, target)
+            else:
+                shutil.copy2(source, target)
+
+    def command(self, cmd, log, cwd, timeout):
+        start = time.time()
+        with open(log, "w") as handle:
+            handle.write("$ " + " ".join(cmd) + "\n")
+            handle.flush()
+            try:
+                proc = subprocess.run(["nice"] + cmd, cwd=cwd, stdout=handle,
+                                      stderr=subprocess.STDOUT, env=self.env, timeout=timeout)
+                code = proc.returncode
+            except subprocess.TimeoutExpired:
+                handle.write("\nwall-clock time-out\n")
+                code = None
+        return code, time.time() - start
+
+    def top_flags(self, slot):
+        """The top Makefile's Verilator flags with the C++ level swapped."""
+        proc = subprocess.run(["make", "-s", "--no-print-directory", "BUILD=build", "JOBS=2",
+                               "--eval=mutant-flags: ; $(info $(VL_FLAGS))", "mutant-flags"],
+                              cwd=slot, stdout=subprocess.PIPE, text=True, check=True)
+        flags = proc.stdout.strip()
+        return re.sub(r'-CFLAGS "-O\d', f'-CFLAGS "{self.args.opt}', flags)
+
+    def build_top(self, slot, tag):
+        binary = slot / "build" / "tb_dense" / "Vsk_tb_top"
+        if binary.exists():
+            binary.unlink()
+        cmd = ["make", "BUILD=build", "JOBS=2", f"VL_FLAGS={self.top_flags(slot)}",
+               "build/tb_dense/Vsk_tb_top"]
+        code, seconds = self.command(cmd, self.logs / f"{tag}.build.log", slot,
+                                     self.args.build_timeout)
+        return (code == 0 and binary.exists()), code is None, seconds, binary
+
+    def run_top(self, slot, binary, test, tag, limits):
+        """Run every seed of the test; stop at the first failing one."""
+        total = 0.0
+        seeds = self.tests.SEEDS.get(test)
+        if not seeds:
+            return "error", f"no seed list for {test}", total, []
+        times = []
+        for seed_name, seed in seeds:
+            log = self.logs / f"{tag}.{test}.{seed_name}.log"
+            cmd = [str(binary), f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
+                   "+verilator+error+limit+1000", "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}"]
+            limit = limits.get(seed_name, self.args.run_timeout)
+            code, seconds = self.command(cmd, log, slot, limit)
+            total += seconds
+            times.append((seed_name, seconds))
+            if code is None:
+                return "timeout", f"{test}.{seed_name} ran past {limit:.0f} s", total, times
+            text = log.read_text(errors="replace")
+            if code != 0 or f"PASS {test}" not in text:
+                return "killed", f"{test}.{seed_name}: {first_failure(text, code)}", total, times
+        return "survived", "", total, times
+
+    def unit_target(self, slot, name, tag, timeout):
+        unit_build = slot / "build" / "unit"
+        binary = unit_build / name / UNIT_BINARIES[name]
+        if binary.exists():
+            binary.unlink()
+        for old in (unit_build / name).glob("*.log") if (unit_build / name).exists() else []:
+            old.unlink()
+        cmd = ["make", "-C", "dv/unit", name, f"BUILD={unit_build}", "JOBS=2"]
+        code, seconds = self.command(cmd, self.logs / f"{tag}.unit.log", slot, timeout)
+        if not binary.exists():
+            return ("timeout" if code is None else "no-build"), "", seconds
+        if code is None:
+            return "timeout", f"unit {name} ran past {timeout:.0f} s", seconds
+        if code == 0:
+            return "survived", "", seconds
+        for log in sorted((unit_build / name).glob("*.log"), key=lambda p: p.stat().st_mtime):
+            text = log.read_text(errors="replace")
+            if not re.search(r"^\d+ passed, 0 failed", text, re.M):
+                return "killed", f"{name}.{log.stem}: {first_failure(text, 1)}", seconds
+        return "killed", f"{name}: make exit {code}", seconds
+
+    # -----------------------------------------------------------------------
+    # Baseline and mutants
+    # -----------------------------------------------------------------------
+    def run_baseline(self, group):
+        """Clean tree: one unit test, or one top-level build for all top tests."""
+        slot = self.slots.get()
+        results = {}
+        try:
+            self.fresh_copy(slot)
+            kind, names = group
+            if kind == "unit":
+                name = names[0]
+                status, check, seconds = self.unit_target(slot, name, f"clean.unit.{name}",
+                                                          self.args.build_timeout)
+                results[f"unit:{name}"] = {"ok": status == "survived", "check": check,
+                                           "build": seconds, "run": 0.0, "limits": {}}
+            else:
+                built, _, build_s, binary = self.build_top(slot, "clean.top")
+                for name in names:
+                    if not built:
+                        results[f"top:{name}"] = {"ok": False, "check": "clean tree does not build",
+                                                  "build": build_s, "run": 0.0, "limits": {}}
+                        continue
+                    status, check, run_s, times = self.run_top(slot, binary, name, "clean.top", {})
+                    limits = {seed: max(120.0, self.args.timeout_factor * sec)
+                              for seed, sec in times}
+                    results[f"top:{name}"] = {"ok": status == "survived", "check": check,
+                                              "build": build_s, "run": run_s, "limits": limits}
+            for test, result in results.items():
+                verdict = "pass" if result["ok"] else "FAIL " + result["check"]
+                self.report(f"clean {test}: {verdict} (build {result['build']:.0f} s, "
+                            f"run {result['run']:.0f} s)")
+            return results
+        finally:
+            self.slots.put(slot)
+
+    def run_mutant(self, row, where):
+        slot = self.slots.get()
+        try:
+            self.fresh_copy(slot)
+            apply_mutant(slot, row, where)
+            kind, name = row["test"].split(":", 1)
+            tag = row["id"]
+            base = self.baseline.get(row["test"], {})
+            if kind == "unit":
+                limit = max(600.0, self.args.timeout_factor * base.get("build", 600.0))
+                status, check, seconds = self.unit_target(slot, name, tag, limit)
+                result = (status, check, seconds, 0.0)
+            else:
+                built, timed_out, build_s, binary = self.build_top(slot, tag)
+                if not built:
+                    result = ("timeout" if timed_out else "no-build", "", build_s, 0.0)
+                else:
+                    status, check, run_s, _ = self.run_top(slot, binary, name, tag,
+                                                           base.get("limits", {}))
+                    result = (status, check, build_s, run_s)
+            self.report(f"{row['id']} {row['unit']:11s} {row['test']:18s} {result[0]:9s} "
+                        f"{result[1][:90]} (build {result[2]:.0f} s, run {result[3]:.0f} s)")
+            return row, result
+        finally:
+            self.slots.put(slot)
+
+    def report(self, text):
+        with self.lock:
+            print(text, flush=True)
+
+
+def first_failure(text, code):
+    for line in text.splitlines():
+        if FAIL_LINE.search(line) and not line.startswith("$ "):
+            line = re.sub(r"^\[\d+\]\s*", "", line.strip())
+            return line[:160]
+    return f"exit {code}"
+
+
+# ---------------------------------------------------------------------------
+# Main
+# ---------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "mut"))
+    parser.add_argument("--jobs", type=int, default=3, help="mutants at a time, at most 3")
+    parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run")
+    parser.add_argument("--opt", default="-O1", help="C++ level of top-level builds")
+    parser.add_argument("--no-ccache", dest="ccache", action="store_false")
+    parser.add_argument("--build-timeout", type=float, default=3600.0)
+    parser.add_argument("--run-timeout", type=float, default=1800.0)
+    parser.add_argument("--timeout-factor", type=float, default=5.0)
+    parser.add_argument("--source", default=str(ROOT),
+                        help="tree whose copies are mutated (default: this repository)")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that every row's line is found")
+    parser.add_argument("--clean-only", action="store_true",
+                        help="only build and run the clean tree for the tests in use")
+    args = parser.parse_args()
+    args.jobs = max(1, min(args.jobs, 3))
+
+    _, rows = draw.read_table(pathlib.Path(args.table))
+    if not rows:
+        print("no rows in the table")
+        return 1
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [r for r in rows if r["unit"] in units]
+    if args.ids:
+        ids = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in ids]
+
+    waived = [r for r in draw.read_table(pathlib.Path(args.table))[1]
+              if r.get("note", "").startswith("waived")]
+    if len(waived) > 2:
+        print(f"{len(waived)} rows are waived; at most two may be")
+        return 1
+
+    located, gone = [], []
+    for row in rows:
+        where = locate(row, pathlib.Path(args.source).resolve())
+        if where is None:
+            gone.append(row)
+        else:
+            located.append((row, where))
+            if where != (row["file"], int(row["line"])):
+                print(f"{row['id']}: line moved from {row['file']}:{row['line']} "
+                      f"to {where[0]}:{where[1]}")
+    for row in gone:
+        print(f"{row['id']}: line gone from {row['file']} (the row leaves the table)")
+    if args.check:
+        for row, where in located:
+            print(f"{row['id']} {where[0]}:{where[1]} {row['operator']}")
+        return 1 if gone else 0
+
+    runner = Runner(args)
+    start = time.time()
+    tests = sorted({row["test"] for row, _ in located})
+    groups = [("unit", [t.split(":", 1)[1]]) for t in tests if t.startswith("unit:")]
+    top = [t.split(":", 1)[1] for t in tests if t.startswith("top:")]
+    if top:
+        groups.insert(0, ("top", top))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for results in pool.map(runner.run_baseline, groups):
+            runner.baseline.update(results)
+    unknown = [t for t in tests if t not in runner.baseline]
+    for test in unknown:
+        runner.baseline[test] = {"ok": False, "check": "unknown test kind", "build": 0.0,
+                                 "run": 0.0, "limits": {}}
+    if args.clean_only:
+        return 0 if all(r["ok"] for r in runner.baseline.values()) else 1
+    results = []
+    usable = [(row, n) for row, n in located if runner.baseline[row["test"]]["ok"]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(runner.run_mutant, row, n) for row, n in usable]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+    for row, _ in located:
+        if not runner.baseline[row["test"]]["ok"]:
+            results.append((row, ("clean-fail", runner.baseline[row["test"]]["check"], 0.0, 0.0)))
+
+    # Tally
+    order = {row["id"]: i for i, (row, _) in enumerate(located)}
+    results.sort(key=lambda item: order[item[0]["id"]])
+    out = pathlib.Path(args.build) / "results.tsv"
+    with open(out, "w") as handle:
+        handle.write("id\tunit\tclass\ttest\tstatus\tcheck\tbuild_s\trun_s\n")
+        for row, (status, check, build_s, run_s) in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{status}\t"
+                         f"{check}\t{build_s:.0f}\t{run_s:.0f}\n")
+
+    print("\nunit         rows killed survived no-build timeout  minutes")
+    failed = bool(gone)
+    for unit in draw.UNITS:
+        mine = [(row, res) for row, res in results if row["unit"] == unit]
+        if not mine:
+            continue
+        count = {s: sum(1 for _, res in mine if res[0] == s)
+                 for s in ("killed", "survived", "no-build", "timeout")}
+        minutes = sum(res[2] + res[3] for _, res in mine) / 60.0
+        print(f"{unit:12s} {len(mine):4d} {count['killed']:6d} {count['survived']:8d} "
+              f"{count['no-build']:8d} {count['timeout']:7d} {minutes:8.1f}")
+    for row, (status, check, _, _) in results:
+        note = row.get("note", "-")
+        if status == "survived" and (note.startswith("waived") or note.startswith("equivalent")):
+            print(f"{row['id']}: survived, {note}")
+        elif status != "killed":
+            failed = True
+            print(f"{row['id']}: {status} {check}")
+    print(f"results in {out}, {(time.time() - start) / 60:.1f} minutes")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
