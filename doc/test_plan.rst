@@ -79,6 +79,35 @@ reset_mid                              Reset in mid-traffic on reads and on writ
                                        reset, then a full job
 =====================================  ===============================================
 
+2.4 Mutants
+-----------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs:
+one-line RTL faults drawn once with shuf (seed kestrel) across the seven built
+units, 15 in control logic and 15 in datapath. ``dv/mutants/draw.py`` lists and
+classifies the candidate lines and picks each fault from its fixed operator
+list. ``make mutants`` applies each fault to a copy under ``build/mut`` and runs
+its test, the unit testbench or the named top-level test on all of its seeds. A
+failing test, including the cycle watchdog, kills the mutant. A build error or
+a wall-clock time-out does not. ``make mutants`` is not part of CI yet.
+
+One run of ``make mutants`` killed 23 of the 30 mutants, and the table below
+lists the survivors. None has a new test or an equivalence proof yet, and none
+is waived.
+
+======  ===========  ======================================================
+Row     Unit         What survives
+======  ===========  ======================================================
+m01     registers    Reset value of the descriptor-check start pulse
+m02     registers    Reset value of the check-done pulse
+m04     registers    Upper half of the output stride product stuck at zero
+                     (only strides of 2^16 bytes or more)
+m07     sequencer    V fill command accepted without its ready
+m08     sequencer    Pass tag of a bus-error log entry
+m15     scratchpads  Codeword pick of a weight double error
+m16     scratchpads  Held-write hit without its address compare
+======  ===========  ======================================================
+
 3 Planned tests
 ===============
 

@@ -39,6 +39,7 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,655 cycles) | `make test` (`dense_target`) |
+| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 
 ## Known issues
@@ -59,6 +60,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `lint` | Verilator `-Wall` and slang on the dense build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests |
+| `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
 
 ## Documents
 
