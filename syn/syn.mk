@@ -1,0 +1,23 @@
+# ---------------------------------------------------------------------------
+# syn.mk : ASAP7 synthesis and slow-corner timing
+# ---------------------------------------------------------------------------
+# make -f syn/syn.mk synth                     every unit at full size
+# make -f syn/syn.mk synth SYN_UNITS=sk_top    the whole top level
+
+BUILD     ?= build
+FLOW_HOME ?= /opt/orfs/flow
+SYN_DIR   := $(abspath $(BUILD))/syn
+SYN_UNITS ?= sk_regs sk_seq sk_dma sk_spad sk_xform sk_out sk_cluster
+SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=2
+
+.PHONY: synth
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+	@cat $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.txt)
+
+# One flow run per unit; the flow skips a unit whose sources are unchanged
+synth-%:
+	@mkdir -p $(SYN_DIR)/$*
+	$(SYN_FLOW) DESIGN_NAME=$* WORK_HOME=$(SYN_DIR)/$* synth > $(SYN_DIR)/$*/synth.log 2>&1
+	$(SYN_FLOW) DESIGN_NAME=$* WORK_HOME=$(SYN_DIR)/$* run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl > $(SYN_DIR)/$*/sta.log 2>&1
+	@cp $(SYN_DIR)/$*/reports/asap7/$*/base/sk_sta.txt $(SYN_DIR)/$*/sta.txt

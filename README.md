@@ -60,6 +60,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `lint` | Verilator `-Wall` and slang on the dense build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests |
+| `-f syn/syn.mk synth` | ASAP7 synthesis and slow-corner timing per unit, with arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI; not yet run to completion for every unit, so no result is claimed) |
 | `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
 
 ## Documents
