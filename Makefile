@@ -75,3 +75,6 @@ clean:
 # Mutants (outside CI)
 # ---------------------------------------------------------------------------
 include dv/mutants/mutants.mk
+
+# Synthesis (outside CI)
+include syn/syn.mk

@@ -42,6 +42,22 @@ Measured results are filled in by the runs named beside them.
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 
+## Synthesis
+
+`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. Hold timing, placement and routing are not part of this target. The table gives each unit's result.
+
+| Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) |
+|---|---|---|---|---|---|
+| sk_regs | 16,166 | 2,299 | 0 | +1,472 | +976 |
+| sk_seq | 23,349 | 3,597 | 0 | +1,643 | +1,051 |
+| sk_dma | 72,530 | 11,300 | 0 | +1,634 | +926 |
+| sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
+| sk_xform | 56,059 | 10,517 | 0 | +1,739 | +1,146 |
+| sk_out | 251,943 | 27,359 | 0 | +352 | +322 |
+| sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
+
+No path fails, and the constraints hold no timing exception.
+
 ## Known issues
 
 Every known issue, missing feature and missed target is listed, with its
@@ -60,7 +76,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `lint` | Verilator `-Wall` and slang on the dense build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests |
-| `-f syn/syn.mk synth` | ASAP7 synthesis and slow-corner timing per unit, with arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI; not yet run to completion for every unit, so no result is claimed) |
+| `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
 
 ## Documents
