@@ -41,8 +41,10 @@ The findings are listed below.
        separate retire point tracks write completion; resources are released
        at commit.
      - ``fault_last_tile`` (a fault in the last pass with writes
-       outstanding; fails as a known issue until retry is built) and the
-       formal retry bound (not built yet). The write-once checker of every
+       outstanding) and ``retry_third_failure`` (three failures of the last
+       pass with writes outstanding: FAULT, suspect, committed passes written
+       once). The sequencer checker bounds rewinds between commits. The
+       formal retry bound is not built yet. The write-once checker of every
        top-level test covers the write side.
    * - DR-3
      - A double error in a staging word found while the pass's bursts are
@@ -52,9 +54,9 @@ The findings are listed below.
      - The staging half is read back and checked before the pass commits and
        before its first write address.
      - Staging read-back runs in every top-level test. ``error_log``,
-       ``ram_double_errors`` and ``fault_last_tile`` put double errors in
-       staging words; each checks that no byte is written twice. The last two
-       fail as known issues until retry is built.
+       ``ram_double_errors``, ``fault_last_tile`` and ``retry_stages`` put
+       double errors in staging words; each checks that no byte is written
+       twice.
    * - DR-4
      - Memory drops a read response or never raises WREADY. The timer fires but
        the stop waits for every answer, so no status or interrupt comes.
@@ -93,7 +95,10 @@ The findings are listed below.
      - The lane relation is checked on every accumulator write, so array faults
        are found while the pass still holds its V half. Drain-stage faults
        repeat the drain.
-     - Recovery-cost measurement, dense and sparse. Not built yet.
+     - ``retry_stages`` measures the added cycles of one transient per stage
+       on a 12x12x64 to 64 layer against two passes plus one refetch. The
+       measurement on the target layer and on the sparse build is not built
+       yet.
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.
@@ -108,9 +113,11 @@ The findings are listed below.
      - Medium
      - Refetch in place only the failing tile's 4x4 patch for that cb, or the
        failing (kb, cb) weight block.
-     - ``ram_double_errors`` puts a double error in each RAM; it fails as a
-       known issue until refetch in place is built. Refetch size and added
-       cycles are not measured yet.
+     - ``ram_double_errors`` puts a double error in each RAM, and
+       ``retry_stages`` measures the added cycles of an activation refetch.
+       The activation refetch reads the tile's patch for every channel, not
+       one cb, and a weight double error refetches the whole k-group, not
+       the block (both listed as known issues).
    * - DR-11
      - 56x56x256 to 256 layer with 150 to 200-cycle write responses. With 8
        writes outstanding and one piece per pixel the layer is write-bound.
@@ -136,7 +143,8 @@ The findings are listed below.
      - Every retry in accumulate refills V from the activation half, starting
        at chunk 0, before accumulating again. The activation half is held until
        commit.
-     - Retry test at C = 192 and a V-word fault. Not built yet (retry).
+     - Every rewind refills V from chunk 0. A fault test with several chunks
+       per pass (C = 192, fault in chunk 2) is not built yet.
    * - DR-14
      - A 32-byte activation beat holds 32 channels of one pixel. With the bank
        chosen by (y mod 4, x mod 4) its four words go to one single-port bank,
@@ -156,7 +164,10 @@ The findings are listed below.
      - An update-count mismatch reruns the pass from refilled V, like an
        accumulator double error. Only faults that arise in the drain repeat
        the drain.
-     - Directed dropped-update test. Not built yet (retry).
+     - Update-count and accumulator double errors found in the drain rerun
+       the pass (no drain repeat is built). ``ram_double_errors`` covers the
+       accumulator double error; a directed dropped-update test is not built
+       yet.
    * - DR-16
      - One failure count serves the three uncommitted passes in flight. A
        permanent fault can get four retries when the count clears on an older
@@ -165,8 +176,10 @@ The findings are listed below.
      - Each pass in flight keeps its loop indices and failure count. A failure
        is charged to the pass in which it occurred, and its count clears only
        when that pass commits.
-     - Sequencer retry unit test and the formal retry bound. Not built yet
-       (retry).
+     - Each ring record holds its own failure count and charged flag.
+       ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
+       pass, job completes); the formal retry bound and a sequencer unit
+       test are not built yet.
 
 2 Smaller corrections
 =====================

@@ -263,11 +263,12 @@ Each read of a bad word is checked and logged, so one bad word read several
 times (a parameter word is read once per tile) gives several entries.
 
 A bus error (SLVERR or DECERR) is logged with source 24, kind 6, tile 0 and the
-burst address bits 31:0 as syndrome. A timeout is not logged. A RAM double
-error in a word that belongs to no single tile (activation, weight and
-parameter RAM) is logged with the first tile of its pass. This version has no
-retry, so the first uncorrected fault stops the job, and its source is set in
-SUSPECT.
+burst address bits 31:0 as syndrome. A timeout is not logged. An activation
+double error is logged with the tile whose input window read the word. A
+weight or parameter double error, which belongs to no single tile, is logged
+with the first tile of the pass that read it. Failures that a retry recovers
+are logged as well (section 6.5), so a job that ends OK can leave entries in
+the log.
 
 4 Descriptor ring
 =================
@@ -424,7 +425,9 @@ Code    Name                 Meaning
 0x12    BUS_DECERR           A data read or write returned DECERR
 0x13    TIMEOUT              No progress on the bus within TIMEOUT cycles
 0x14    ABORTED              ABORT was written during the job
-0x20    FAULT                A detected fault could not be recovered
+0x20    FAULT                One tile pass failed three times, or a staging
+                             word failed after its pass was committed
+                             (section 6.5)
 ======  ===================  ====================================================
 
 For the bus errors, and for DESC_BUS_ERROR, ERR_ADDR holds the address of the
@@ -453,7 +456,7 @@ Source  Meaning                           Kind    Meaning
 6.4 Stop
 --------
 
-A stop (an uncorrectable fault, SLVERR or DECERR on any read or write, or
+A stop (a FAULT of section 6.5, SLVERR or DECERR on any read or write, or
 ABORT) issues no new transaction and discards every uncommitted pass. Passes
 that committed before the stop finish their writes, write bursts already
 started finish with their data, and read data still arriving is accepted and
@@ -468,6 +471,32 @@ address or data VALID offered and not yet accepted, has been answered or the
 block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in
 which a transaction is outstanding or a VALID is offered and no handshake, read
 beat or write response occurs on the AXI4 manager.
+
+6.5 Retry
+---------
+
+A tile pass is one sub-block of up to 8 tiles times one k-group (units
+specification, section 2.1). A detected fault that is not corrected fails the
+pass in which it was found, and the pass runs again from the inputs and
+weights still held on chip, together with every later pass that had started.
+A single correctable error never fails a pass.
+
+Each pass can fail twice. Its third failure stops the job with status FAULT
+and sets SUSPECT to the source of that failure (section 6.3). A double error
+in a staging word that is read for the write-out also stops the job with
+FAULT and SUSPECT 20, because the pass has already been committed. Failures
+of different passes are counted apart, so transients spread over many passes
+never stop a job.
+
+A retry reads DRAM again only after a double error in a RAM that holds DRAM
+data. An activation double error rereads the 4 x 4 input patch of the tile
+whose window read the word, for every channel. A weight or parameter double
+error rereads the weights and parameters of the pass's whole k-group.
+
+Every output byte of a job that ends OK is written exactly once, after the
+last retry of its pass. After a stop, only passes that completed before the
+stop are written, each exactly once. JOB_CYCLES includes the time of every
+retry, and BUSY_CYCLES counts the array cycles of reruns as well.
 
 7 Arithmetic
 ============

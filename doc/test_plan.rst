@@ -77,6 +77,19 @@ act_fill_rate                          Read beats in at least 90% of cycles whil
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job
+retry_third_failure                    One partial sum flipped in the last pass on
+                                       each of three runs, writes outstanding:
+                                       FAULT, SUSPECT names the array, three log
+                                       entries, every earlier pass written once and
+                                       the last pass not at all (DR-2, DR-16)
+retry_weight_dbe                       A lane failure, then a weight double error
+                                       read by the rerun: the k-group is refetched
+                                       and the job ends OK and exact
+retry_stages                           One transient in V fill, accumulate and
+                                       drain, and one activation double error, on a
+                                       12x12x64 to 64 layer: OK, exact, and the
+                                       added cycles printed and held to two passes
+                                       plus one refetch (DR-8, DR-10)
 =====================================  ===============================================
 
 2.4 Mutants
@@ -111,8 +124,7 @@ m16     scratchpads  Held-write hit without its address compare
 3 Planned tests
 ===============
 
-The cases below are specified and not yet built, because the retry, the 1x1
-layers or the sparse build they cover are not built. Each names the design
+The cases below are specified and not yet built. Each names the design
 review finding it covers.
 
 =====================================  ===============================================
@@ -125,15 +137,14 @@ retry_chunks (DR-13)                   C = 192, lane fault in chunk 2; the rerun
 retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pipeline;
                                        the count mismatch reruns the pass, not the
                                        drain
-retry_bound (DR-16, DR-2)              A permanent fault in one array with passes in
-                                       flight: exactly two retries of the failing
-                                       pass; three single transients in three passes
-                                       in flight complete the job
+retry_bound (DR-16)                    Three single transients in three passes in
+                                       flight complete the job
 fault_campaign                         2,000 single-bit flips in array registers,
                                        transform pipelines and RAM words, at least 99%
                                        corrected, detected or harmless
 recovery_cost (DR-8)                   One transient per stage on the target layer,
                                        added cycles against two passes plus a refetch
+                                       (retry_stages measures a smaller layer)
 sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
                                        at most 0.5 of dense cycles
 conv1x1 (DR-6)                         Random 1x1 layers with zero detections

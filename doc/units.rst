@@ -19,7 +19,8 @@ Unit                         Module         Job
 1 Registers and job queue    sk_regs        AXI4-Lite registers, ring, descriptor
                                             checks, job hand-off, status, error log
 2 Layer sequencer            sk_seq         Loop nest, pass pipeline, accumulate
-                                            issue, commit and retire points, stop
+                                            issue, commit and retire points,
+                                            retry, refetch, stop
 3 DMA                        sk_dma         AXI4 manager, read and write clients
 4 Scratchpads                sk_spad        Every RAM, SECDED encode and decode
 5 Transform unit             sk_xform       Input transform, dense weight transform,
@@ -131,33 +132,89 @@ outstanding. An activation half is released when every pass of its region has
 committed, a weight half when every pass of its k-group has committed, and an
 accumulator half when its pass has committed.
 
-In this version any detected fault that is not corrected stops the job with
-status FAULT. Retry is specified below and is not built yet.
+A failure found in any stage reruns the uncommitted passes from the commit
+point, as section 3.1 describes, and never rewrites a committed pass.
 
-3.1 Retry rules
----------------
+3.1 Retry
+---------
 
-Every pass in flight keeps its own record: its loop indices, its halves and a
-failure count. A failure is charged to the pass in whose stage it was found,
-and that pass's count clears only when the pass commits. The third failure of
-one pass stops the job and logs the source of that failure as suspect. This
-keeps the bound at two retries per pass whatever the other passes in flight do.
+Every pass in flight keeps its own record in the sequencer's ring of 16: its
+loop indices, its halves, a failure count of 0 to 3 and a flag that marks it
+charged in the current attempt. Every fault report names the pass it belongs
+to exactly (section 4.13). The first report for a pass in an attempt charges
+it one failure, and later reports for it in the same attempt are logged only.
+A pass's count clears only when that pass commits, so every pass gets at most
+two retries whatever the other passes in flight do.
 
-The stage in which a fault is found decides the restart point:
+A failure that is not the third of its pass starts a recovery. The steps are
+listed below.
 
-* V fill (input-transform check, activation double error). The V half is
-  refilled, after an in-place refetch of the failing tile's patch for that cb
-  where the activation word is bad.
-* Accumulate (lane relation, V parity, V, weight or accumulator double error).
-  The pass is abandoned and restarts from chunk 0 with its V refilled from the
-  activation half, which is held until the pass commits. A held V half is
-  never reused, because a later chunk can have replaced it and a bad V word
-  with good ECC would fail again on every rerun.
-* Drain (lane relation of a drained word, output-transform check, staging
-  double error). The drain is repeated from the held accumulator half.
-* Update count mismatch or accumulator double error in the drain. The pass is
-  rerun from refilled V, because repeating the drain reads the same short or
-  bad word again.
+1. Nothing new is issued: no V fill, drain, accumulate item, activation or
+   weight fill, and the pass walk pauses. Committed passes keep writing.
+2. A V fill or drain command already raised is taken and finished. A drain
+   that ends with no failure charged to its pass commits that pass, so the
+   commit point can still advance.
+3. When the V fill, the drain and the accumulate issue are idle and the
+   cluster has had no item for 64 cycles, every report of the attempt has
+   arrived. The refetches below are then made, one after the other.
+4. The rewind returns the V fill, accumulate issue and drain pointers to the
+   commit point, drops every filled V half and every accumulate result of an
+   uncommitted pass, and clears the charged flags. The passes run again from
+   their records. Their activation and weight halves are still held, because
+   those halves are released only at commit.
+
+Every rerun refills V from chunk 0 of the commit point, so a held V half is
+never reused (a later chunk can have replaced it, and a bad V word with good
+ECC would fail on every rerun). The refetches made in step 3 are listed below.
+
+=============================  ==============================================
+Double error in                Refetch before the rewind
+=============================  ==============================================
+Activation RAM                 The 4 x 4 input patch of the tile whose window
+                               read the word, all channels, into the held
+                               activation half
+Weight or parameter RAM        The whole k-group's weights and parameters
+                               into the held weight and parameter half
+=============================  ==============================================
+
+The activation refetch reads whole pixels, because the DMA packer writes
+whole pixels. A patch of one cb would need a run type of its own. The weight
+refetch costs a k-group fill (37 KB and about 1,200 cycles on the target
+layer) where the failing (kb, cb) block alone would cost 576 bytes. It moves
+to the block once the weight fill command takes a cb range.
+
+The third failure of one pass stops the job (section 3.2) with status FAULT
+and the source of the report that charged it as suspect. A double error in a
+staging word read for the write-out also stops the job with FAULT, because
+the word passed its check and its pass has committed, so the pass cannot be
+retried.
+
+The cost of a recovery depends on the stage in which the failure is found,
+as listed below. A drain-stage repeat from the held accumulator half is not
+built, because every rerun starts at the commit point.
+
+=============  ============================================================
+Found in       Failures and cycles lost
+=============  ============================================================
+V fill         Input-transform check or activation double error. The
+               accumulate progress of the passes in flight, the quiet time
+               and a V fill, plus the patch refetch
+Accumulate     Lane relation, V parity, V, weight or accumulator double
+               error. The failing pass's accumulate progress, the quiet time
+               and a V fill, plus the k-group refetch for weights
+Drain          Lane relation, update count, output-transform check,
+               accumulator, staging or parameter double error. The failing
+               pass's whole accumulate, the next pass's progress, the quiet
+               time and a V fill, plus the k-group refetch for parameters
+=============  ============================================================
+
+3.2 Stop
+--------
+
+A stop (a third failure, a staging double error in a committed pass, a bus
+error or ABORT) issues nothing new and discards every uncommitted pass.
+Committed passes finish their writes. The job ends when every outstanding
+transaction has been answered. A timeout ends the job at once.
 
 4 Interfaces
 ============
@@ -217,9 +274,11 @@ pixels (at most 18 x 18). The DMA reads the pixels of the patch that lie in the
 input tensor, zero-fills channels C to 8 CB - 1, and writes every word (pixel,
 cb) through ``act_wr_*`` with the mapping of section 2.3, up to 16 words per
 cycle in distinct banks. ``af_done`` pulses when the last word has been
-presented to the scratchpad. The sequencer issues a fill only for a released
-half. The fill of a C with 8 CB a multiple of 32 must sustain 32 bytes per
-cycle.
+presented to the scratchpad. ``af_ly0`` and ``af_lx0`` are the half's local
+pixel at the patch origin. They are 0 for a region fill. A refetch sets them
+to rewrite one tile's 4 x 4 patch in a held half (section 3.1). The sequencer
+issues a region fill only for a released half. The fill of a C with 8 CB a
+multiple of 32 must sustain 32 bytes per cycle.
 
 4.6 Weight fill (sk_seq and sk_dma)
 -----------------------------------
@@ -233,7 +292,8 @@ byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8 kb + 7,
 channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0], bias[31:0]}
 (bias in the low bits). Channels at or above K are written as zero and not
 read. ``wf_done`` pulses when the last row and parameter word have been
-presented.
+presented. A weight refetch is a fill of a held half with the k-group it
+already holds.
 
 4.7 Write-out (sk_seq and sk_dma)
 ---------------------------------
@@ -258,9 +318,9 @@ read address, accepts and drops read data still arriving, and sends no
 ``af_done`` or ``wf_done`` for abandoned work. The write client is not affected.
 During a stop the sequencer sends write-out commands only for committed passes,
 and write bursts already started always finish with their data. A timeout
-abandons the write client too. When a stop begins, the sequencer withdraws an
-``af_*`` or ``wf_*`` command that has not been taken (the DMA holds its ready
-low during a stop). A V fill or drain command already raised is held until it
+abandons the write client too. When a stop or a recovery begins, the
+sequencer withdraws an ``af_*`` or ``wf_*`` command of the fill walk that has
+not been taken (the DMA holds its ready low during a stop). A V fill or drain command already raised is held until it
 is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout. ``dma_idle`` is high when no transaction is
 outstanding and no client is busy. A SLVERR or
 DECERR on a data read or write gives one ``bus_err_valid`` pulse with the
@@ -282,7 +342,9 @@ cycle (``vb_wr_*``). ``vf_done`` pulses after the last V write has been
 presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
 zero count is answered with ``vf_done`` alone. The data of a disabled bank is
-ignored.
+ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
+the window whose activation data returns in the cycle, so that an activation
+double error names its tile.
 
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------
@@ -299,8 +361,11 @@ n therefore arrive in the same cycle.
 The tag ``cl_in_*`` gives the slot, the kb within the k-group, ``cl_in_first``
 (first cb of the pass: write without reading), ``cl_in_swap`` (first slot of a
 block: the shadow weights become active for this and the following slots),
-``cl_in_last`` (last valid slot of the last block of the pass) and the
-accumulator half. Accumulator address is ``slot x 8 + kb_local``. The issue can
+``cl_in_last`` (last valid slot of the last block of the pass), the
+accumulator half and ``cl_in_pass``, the index of the pass's record in the
+sequencer's ring. The cluster carries the pass index with every item to its
+reports (``cl_err_pass``) and gives the pass of the accumulator read whose
+data returns in the cycle on ``cl_acc_pass``. Accumulator address is ``slot x 8 + kb_local``. The issue can
 pause between any two cycles (both streams together). The first block of a
 stream is preceded by 8 cycles of weight rows alone.
 
@@ -311,8 +376,8 @@ the read-modify-write loop closes within 8 cycles. The accumulator word of
 array p holds lanes 0 to 8 (lane 8 is the checksum lane) at ``[l x 32 +: 32]``
 and the update count at bits 296:288. A first write stores count 1, and every
 further write adds 1. A lane-relation report for an item comes up to 5 cycles after
-its write, so the sequencer treats a pass's accumulate as clean 5 cycles after
-``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
+its write, so the sequencer starts the drain of a pass no earlier than 5
+cycles after its ``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
 channels.
 
 4.11 Drain (sk_seq and sk_out)
@@ -364,8 +429,27 @@ one port each. A half is taken by ``stg_wr_*``, then ``stg_ck_rd_*``, or by
 ------------------
 
 ``xf_err_*``, ``cl_err_*`` and ``out_err_*`` report a detected fault with its
-source (array or unit), kind, slot and syndrome, in the cycle it is found. At most one
-report leaves a unit per cycle. The output unit reports 2 cycles after
-detection, in the order output transform, count, lane, lowest position first,
-and drops a second fault found in the same cycle. The sequencer logs a report
-with the tile of the slot and acts on it.
+source (array or unit), kind, slot and syndrome, in the cycle it is found.
+The sequencer charges every report to exactly one pass, listed below.
+
+=================================  ==============================================
+Report                             Pass charged
+=================================  ==============================================
+``xf_err_*``                       The pass of the V fill in progress
+Activation double error            The pass of the V fill in progress
+``cl_err_*``                       ``cl_err_pass``, carried with the item
+V double error                     The pass of ``cl_in_*`` in the cycle
+Weight double error                The pass of the row at ``wx_valid``
+Accumulator double error           ``cl_acc_pass`` for the accumulate port, the
+                                   drain's pass for the drain port (the halves
+                                   differ)
+``out_err_*``                      The pass of the drain in progress
+Parameter double error             The pass of the drain in progress
+Staging double error, write-out    None. The pass has committed, and the job
+                                   stops
+=================================  ==============================================
+
+At most one report leaves a unit per cycle. The output unit reports 2 cycles
+after detection, in the order output transform, count, lane, lowest position
+first, and drops a second fault found in the same cycle. The sequencer logs a
+report with the tile of the slot and acts on it.

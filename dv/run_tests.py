@@ -33,6 +33,9 @@ SEEDS = {
     "no_hang": [("tuff", 103), ("shale", 107)],
     "fault_last_tile": [("obsidian", 71), ("pumice", 73)],
     "ram_double_errors": [("schist", 79), ("dolomite", 83)],
+    "retry_third_failure": [("heron", 131), ("egret", 137)],
+    "retry_weight_dbe": [("plover", 139), ("curlew", 149)],
+    "retry_stages": [("godwit", 151)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

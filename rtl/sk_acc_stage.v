@@ -10,11 +10,13 @@ module sk_acc_stage (
     issue_first,
     issue_last,
     issue_half,
+    issue_pass,
     lanes,
     acc_rd_en,
     acc_rd_half,
     acc_rd_addr,
     acc_rd_data,
+    acc_rd_pass,
     acc_wr_en,
     acc_wr_half,
     acc_wr_addr,
@@ -22,7 +24,8 @@ module sk_acc_stage (
     pass_done,
     lane_fail,
     lane_syndrome,
-    lane_slot
+    lane_slot,
+    lane_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
@@ -48,11 +51,13 @@ module sk_acc_stage (
   input wire issue_first;
   input wire issue_last;
   input wire issue_half;
+  input wire [SK_PASS_W-1:0] issue_pass;
   input wire [SK_NARR*LANES_W-1:0] lanes;
   output wire acc_rd_en;
   output wire acc_rd_half;
   output wire [SK_ACCB_AW-1:0] acc_rd_addr;
   input wire [SK_NARR*SK_ACCB_DW-1:0] acc_rd_data;
+  output wire [SK_PASS_W-1:0] acc_rd_pass;
   output wire acc_wr_en;
   output wire acc_wr_half;
   output wire [SK_ACCB_AW-1:0] acc_wr_addr;
@@ -61,6 +66,7 @@ module sk_acc_stage (
   output wire [SK_NARR-1:0] lane_fail;
   output wire [SK_NARR*SK_ACC_W-1:0] lane_syndrome;
   output wire [SK_SLOT_W-1:0] lane_slot;
+  output wire [SK_PASS_W-1:0] lane_pass;
 
   genvar p;
   genvar l;
@@ -74,6 +80,7 @@ module sk_acc_stage (
   reg [  TAG_STAGES:1] tag_last_reg;
   reg [  TAG_STAGES:1] tag_half_reg;
   reg [SK_ACCB_AW-1:0] tag_addr_reg  [1:TAG_STAGES];
+  reg [ SK_PASS_W-1:0] tag_pass_reg  [1:TAG_STAGES];
 
   always @(posedge clk) begin : tag_valid_shift
     integer stage;
@@ -97,17 +104,20 @@ module sk_acc_stage (
     tag_last_reg[1]  <= issue_last;
     tag_half_reg[1]  <= issue_half;
     tag_addr_reg[1]  <= {issue_slot, issue_kb};
+    tag_pass_reg[1]  <= issue_pass;
     for (stage = 2; stage <= TAG_STAGES; stage = stage + 1) begin
       tag_first_reg[stage] <= tag_first_reg[stage-1];
       tag_last_reg[stage]  <= tag_last_reg[stage-1];
       tag_half_reg[stage]  <= tag_half_reg[stage-1];
       tag_addr_reg[stage]  <= tag_addr_reg[stage-1];
+      tag_pass_reg[stage]  <= tag_pass_reg[stage-1];
     end
   end
 
   assign acc_rd_en   = rd_en_reg;
   assign acc_rd_half = tag_half_reg[1];
   assign acc_rd_addr = tag_addr_reg[1];
+  assign acc_rd_pass = tag_pass_reg[TAG_STAGES];
 
   // ===========================================================================
   // Write request and pass end
@@ -117,6 +127,7 @@ module sk_acc_stage (
   reg                   wr_en_reg;
   reg                   wr_half_reg;
   reg  [SK_ACCB_AW-1:0] wr_addr_reg;
+  reg  [ SK_PASS_W-1:0] wr_pass_reg;
   reg                   pass_done_reg;
 
   assign add_valid = tag_valid_reg[TAG_STAGES];
@@ -135,6 +146,7 @@ module sk_acc_stage (
   always @(posedge clk) begin
     wr_half_reg <= tag_half_reg[TAG_STAGES];
     wr_addr_reg <= tag_addr_reg[TAG_STAGES];
+    wr_pass_reg <= tag_pass_reg[TAG_STAGES];
   end
 
   assign acc_wr_en   = wr_en_reg;
@@ -147,6 +159,7 @@ module sk_acc_stage (
   // ===========================================================================
   reg  [CHECK_STAGES:1] check_valid_reg;
   reg  [ SK_SLOT_W-1:0] check_slot_reg  [1:CHECK_STAGES];
+  reg  [ SK_PASS_W-1:0] check_pass_reg  [1:CHECK_STAGES];
   wire [ SK_SLOT_W-1:0] wr_slot;
 
   assign wr_slot = wr_addr_reg[SK_ACCB_AW-1:KB_W];
@@ -168,12 +181,15 @@ module sk_acc_stage (
     integer stage;
 
     check_slot_reg[1] <= wr_slot;
+    check_pass_reg[1] <= wr_pass_reg;
     for (stage = 2; stage <= CHECK_STAGES; stage = stage + 1) begin
       check_slot_reg[stage] <= check_slot_reg[stage-1];
+      check_pass_reg[stage] <= check_pass_reg[stage-1];
     end
   end
 
   assign lane_slot = check_slot_reg[CHECK_STAGES];
+  assign lane_pass = check_pass_reg[CHECK_STAGES];
 
   // ===========================================================================
   // Per-array add and check

@@ -16,6 +16,7 @@ module sk_cluster (
     cl_in_swap,
     cl_in_last,
     cl_in_acc_half,
+    cl_in_pass,
     acc_rd_en,
     acc_rd_half,
     acc_rd_addr,
@@ -25,11 +26,13 @@ module sk_cluster (
     acc_wr_addr,
     acc_wr_data,
     cl_pass_done,
+    cl_acc_pass,
     cl_err_valid,
     cl_err_src,
     cl_err_kind,
     cl_err_slot,
-    cl_err_syndrome
+    cl_err_syndrome,
+    cl_err_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
@@ -64,6 +67,7 @@ module sk_cluster (
   input wire cl_in_swap;
   input wire cl_in_last;
   input wire cl_in_acc_half;
+  input wire [SK_PASS_W-1:0] cl_in_pass;
   output wire acc_rd_en;
   output wire acc_rd_half;
   output wire [SK_ACCB_AW-1:0] acc_rd_addr;
@@ -73,11 +77,13 @@ module sk_cluster (
   output wire [SK_ACCB_AW-1:0] acc_wr_addr;
   output wire [SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
   output wire cl_pass_done;
+  output wire [SK_PASS_W-1:0] cl_acc_pass;
   output wire cl_err_valid;
   output wire [SK_SRC_W-1:0] cl_err_src;
   output wire [SK_KIND_W-1:0] cl_err_kind;
   output wire [SK_SLOT_W-1:0] cl_err_slot;
   output wire [31:0] cl_err_syndrome;
+  output wire [SK_PASS_W-1:0] cl_err_pass;
 
   genvar p;
 
@@ -90,6 +96,7 @@ module sk_cluster (
   reg [  ISSUE_LAT:1] tag_half_reg;
   reg [     KB_W-1:0] tag_kb_reg    [1:ISSUE_LAT];
   reg [SK_SLOT_W-1:0] tag_slot_reg  [ 1:VPAR_LAT];
+  reg [SK_PASS_W-1:0] tag_pass_reg  [ 1:VPAR_LAT];
 
   always @(posedge clk) begin : tag_valid_shift
     integer stage;
@@ -123,8 +130,10 @@ module sk_cluster (
     integer stage;
 
     tag_slot_reg[1] <= cl_in_slot;
+    tag_pass_reg[1] <= cl_in_pass;
     for (stage = 2; stage <= VPAR_LAT; stage = stage + 1) begin
       tag_slot_reg[stage] <= tag_slot_reg[stage-1];
+      tag_pass_reg[stage] <= tag_pass_reg[stage-1];
     end
   end
 
@@ -158,6 +167,7 @@ module sk_cluster (
   wire [         SK_NARR-1:0] lane_fail;
   wire [SK_NARR*SK_ACC_W-1:0] lane_syndrome;
   wire [       SK_SLOT_W-1:0] lane_slot;
+  wire [       SK_PASS_W-1:0] lane_pass;
 
   sk_acc_stage u_acc_stage (
       .clk          (clk),
@@ -168,11 +178,13 @@ module sk_cluster (
       .issue_first  (tag_first_reg[ISSUE_LAT]),
       .issue_last   (tag_last_reg[ISSUE_LAT]),
       .issue_half   (tag_half_reg[ISSUE_LAT]),
+      .issue_pass   (tag_pass_reg[ISSUE_LAT]),
       .lanes        (lanes),
       .acc_rd_en    (acc_rd_en),
       .acc_rd_half  (acc_rd_half),
       .acc_rd_addr  (acc_rd_addr),
       .acc_rd_data  (acc_rd_data),
+      .acc_rd_pass  (cl_acc_pass),
       .acc_wr_en    (acc_wr_en),
       .acc_wr_half  (acc_wr_half),
       .acc_wr_addr  (acc_wr_addr),
@@ -180,7 +192,8 @@ module sk_cluster (
       .pass_done    (cl_pass_done),
       .lane_fail    (lane_fail),
       .lane_syndrome(lane_syndrome),
-      .lane_slot    (lane_slot)
+      .lane_slot    (lane_slot),
+      .lane_pass    (lane_pass)
   );
 
   // ===========================================================================
@@ -194,12 +207,14 @@ module sk_cluster (
   reg [SK_KIND_W-1:0] err_kind_reg;
   reg [SK_SLOT_W-1:0] err_slot_reg;
   reg [         31:0] err_syndrome_reg;
+  reg [SK_PASS_W-1:0] err_pass_reg;
 
   reg                 err_valid_next;
   reg [ SK_SRC_W-1:0] err_src_next;
   reg [SK_KIND_W-1:0] err_kind_next;
   reg [SK_SLOT_W-1:0] err_slot_next;
   reg [         31:0] err_syndrome_next;
+  reg [SK_PASS_W-1:0] err_pass_next;
 
   always @* begin : report_select
     integer array;
@@ -209,6 +224,7 @@ module sk_cluster (
     err_kind_next     = SK_KIND_LANE;
     err_slot_next     = {SK_SLOT_W{1'b0}};
     err_syndrome_next = 32'd0;
+    err_pass_next     = {SK_PASS_W{1'b0}};
 
     for (array = SK_NARR - 1; array >= 0; array = array - 1) begin
       if (|vpar_fail[array*SK_NROW+:SK_NROW]) begin
@@ -217,6 +233,7 @@ module sk_cluster (
         err_kind_next     = SK_KIND_VPAR;
         err_slot_next     = tag_slot_reg[VPAR_LAT];
         err_syndrome_next = {{(32 - SK_NROW) {1'b0}}, vpar_fail[array*SK_NROW+:SK_NROW]};
+        err_pass_next     = tag_pass_reg[VPAR_LAT];
       end
     end
 
@@ -227,6 +244,7 @@ module sk_cluster (
         err_kind_next     = SK_KIND_LANE;
         err_slot_next     = lane_slot;
         err_syndrome_next = lane_syndrome[array*SK_ACC_W+:SK_ACC_W];
+        err_pass_next     = lane_pass;
       end
     end
   end
@@ -244,6 +262,7 @@ module sk_cluster (
     err_kind_reg     <= err_kind_next;
     err_slot_reg     <= err_slot_next;
     err_syndrome_reg <= err_syndrome_next;
+    err_pass_reg     <= err_pass_next;
   end
 
   assign cl_err_valid    = err_valid_reg;
@@ -251,5 +270,6 @@ module sk_cluster (
   assign cl_err_kind     = err_kind_reg;
   assign cl_err_slot     = err_slot_reg;
   assign cl_err_syndrome = err_syndrome_reg;
+  assign cl_err_pass     = err_pass_reg;
 
 endmodule

@@ -58,6 +58,7 @@ localparam integer SK_NCOL = 8;  // data columns: output channels of one kb
 localparam integer SK_NLANE = SK_NCOL + 1;  // data lanes and checksum lane
 localparam integer SK_SLOTS = 8;  // tiles per dense sub-block
 localparam integer SK_SLOT_W = 3;
+localparam integer SK_PASS_W = 4;  // pass record index in the sequencer's ring
 
 // ===========================================================================
 // Scratchpads

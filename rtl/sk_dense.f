@@ -31,6 +31,7 @@ rtl/sk_seq_fill.v
 rtl/sk_seq_issue.v
 rtl/sk_seq_log.v
 rtl/sk_seq_pass.v
+rtl/sk_seq_retry.v
 rtl/sk_seq_walk.v
 rtl/sk_seq_zwalk.v
 rtl/sk_spad.v

@@ -64,6 +64,8 @@ module sk_dma (
     af_ix0,
     af_rows,
     af_cols,
+    af_ly0,
+    af_lx0,
     af_done,
     wf_valid,
     wf_ready,
@@ -174,6 +176,8 @@ module sk_dma (
   input wire [SK_COORD_W-1:0] af_ix0;
   input wire [4:0] af_rows;
   input wire [4:0] af_cols;
+  input wire [4:0] af_ly0;
+  input wire [4:0] af_lx0;
   output wire af_done;
   input wire wf_valid;
   output wire wf_ready;
@@ -369,6 +373,8 @@ module sk_dma (
       .af_ix0       (af_ix0),
       .af_rows      (af_rows),
       .af_cols      (af_cols),
+      .af_ly0       (af_ly0),
+      .af_lx0       (af_lx0),
       .af_done      (af_done),
       .req_valid    (act_req_valid),
       .req_ready    (act_req_ready),

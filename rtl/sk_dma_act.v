@@ -21,6 +21,8 @@ module sk_dma_act (
     af_ix0,
     af_rows,
     af_cols,
+    af_ly0,
+    af_lx0,
     af_done,
     req_valid,
     req_ready,
@@ -71,6 +73,8 @@ module sk_dma_act (
   input wire [SK_COORD_W-1:0] af_ix0;
   input wire [4:0] af_rows;
   input wire [4:0] af_cols;
+  input wire [4:0] af_ly0;
+  input wire [4:0] af_lx0;
   output wire af_done;
   output wire req_valid;
   input wire req_ready;
@@ -95,6 +99,8 @@ module sk_dma_act (
   reg  [SK_COORD_W-1:0] ix0_reg;
   reg  [           4:0] rows_reg;
   reg  [           4:0] cols_reg;
+  reg  [           4:0] ly0_reg;
+  reg  [           4:0] lx0_reg;
 
   // Per-job constants of the packer
   reg  [           5:0] grp_last_reg;
@@ -242,6 +248,8 @@ module sk_dma_act (
       ix0_reg      <= af_ix0;
       rows_reg     <= af_rows;
       cols_reg     <= af_cols;
+      ly0_reg      <= af_ly0;
+      lx0_reg      <= af_lx0;
       grp_last_reg <= cb_minus_one[7:2];
       c_tail_reg   <= {1'b0, cfg_c[4:0] - 5'd1} + 6'd1;
       cb_tail_reg  <= {1'b0, cfg_cb[1:0] - 2'd1} + 3'd1;
@@ -252,8 +260,8 @@ module sk_dma_act (
     if (state_reg == G_CLIP) begin
       y_first_reg  <= iy0_reg[SK_COORD_W-1] ? {SW{1'b0}} : iy0_ext;
       x_first_reg  <= ix0_reg[SK_COORD_W-1] ? {SW{1'b0}} : ix0_ext;
-      ly_first_reg <= iy0_reg[SK_COORD_W-1] ? 5'd0 - iy0_reg[4:0] : 5'd0;
-      lx_first_reg <= ix0_reg[SK_COORD_W-1] ? 5'd0 - ix0_reg[4:0] : 5'd0;
+      ly_first_reg <= (iy0_reg[SK_COORD_W-1] ? 5'd0 - iy0_reg[4:0] : 5'd0) + ly0_reg;
+      lx_first_reg <= (ix0_reg[SK_COORD_W-1] ? 5'd0 - ix0_reg[4:0] : 5'd0) + lx0_reg;
       y_end_reg    <= y_end_raw;
       x_end_reg    <= x_end_raw;
     end

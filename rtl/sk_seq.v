@@ -45,6 +45,8 @@ module sk_seq (
     af_ix0,
     af_rows,
     af_cols,
+    af_ly0,
+    af_lx0,
     af_done,
     wf_valid,
     wf_ready,
@@ -95,7 +97,9 @@ module sk_seq (
     cl_in_swap,
     cl_in_last,
     cl_in_acc_half,
+    cl_in_pass,
     cl_pass_done,
+    cl_acc_pass,
     dr_valid,
     dr_ready,
     dr_acc_half,
@@ -115,11 +119,13 @@ module sk_seq (
     xf_err_kind,
     xf_err_slot,
     xf_err_syndrome,
+    xf_act_slot,
     cl_err_valid,
     cl_err_src,
     cl_err_kind,
     cl_err_slot,
     cl_err_syndrome,
+    cl_err_pass,
     out_err_valid,
     out_err_src,
     out_err_kind,
@@ -131,7 +137,7 @@ module sk_seq (
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer RING_AW = 4;
+  localparam integer RING_AW = SK_PASS_W;
   localparam integer RING_DEPTH = 1 << RING_AW;
   localparam integer PTR_W = RING_AW + 1;
   localparam integer SEQ_W = 2;
@@ -154,6 +160,7 @@ module sk_seq (
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_STOP = 3'd3;
   localparam [2:0] ST_FLUSH = 3'd4;
+  localparam [2:0] ST_RECOVER = 3'd5;
 
   input wire clk;
   input wire rst;
@@ -200,6 +207,8 @@ module sk_seq (
   output wire [SK_COORD_W-1:0] af_ix0;
   output wire [4:0] af_rows;
   output wire [4:0] af_cols;
+  output wire [4:0] af_ly0;
+  output wire [4:0] af_lx0;
   input wire af_done;
   output wire wf_valid;
   input wire wf_ready;
@@ -250,7 +259,9 @@ module sk_seq (
   output wire cl_in_swap;
   output wire cl_in_last;
   output wire cl_in_acc_half;
+  output wire [SK_PASS_W-1:0] cl_in_pass;
   input wire cl_pass_done;
+  input wire [SK_PASS_W-1:0] cl_acc_pass;
   output wire dr_valid;
   input wire dr_ready;
   output wire dr_acc_half;
@@ -270,11 +281,13 @@ module sk_seq (
   input wire [SK_KIND_W-1:0] xf_err_kind;
   input wire [SK_SLOT_W-1:0] xf_err_slot;
   input wire [31:0] xf_err_syndrome;
+  input wire [SK_SLOT_W-1:0] xf_act_slot;
   input wire cl_err_valid;
   input wire [SK_SRC_W-1:0] cl_err_src;
   input wire [SK_KIND_W-1:0] cl_err_kind;
   input wire [SK_SLOT_W-1:0] cl_err_slot;
   input wire [31:0] cl_err_syndrome;
+  input wire [SK_PASS_W-1:0] cl_err_pass;
   input wire out_err_valid;
   input wire [SK_SRC_W-1:0] out_err_src;
   input wire [SK_KIND_W-1:0] out_err_kind;
@@ -309,12 +322,21 @@ module sk_seq (
   wire                 dr_busy;
   wire                 quiet;
   wire                 regions_done;
+  wire                 third;
+  wire                 fatal;
+  wire [ SK_SRC_W-1:0] stop_src;
+  wire                 rewind;
+  wire                 charged;
 
+  // A failure charged to a pass starts a recovery. A third failure of one
+  // pass, or one that hits a committed pass, stops the job.
   wire                 job_accept = job_valid & job_ready_reg;
-  wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN);
-  wire                 fault_now = sp_err_valid | xf_err_valid | cl_err_valid | out_err_valid;
-  wire                 trigger = running & (fault_now | bus_err_valid | job_abort);
+  wire                 recovering = (state_reg == ST_RECOVER);
+  wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
+  wire                 fault_stop = third | fatal;
+  wire                 trigger = running & (fault_stop | bus_err_valid | job_abort);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
+  wire                 retry_now = (state_reg == ST_RUN) & charged;
 
   wire                 units_done = ~vf_busy & ~dr_busy & dma_idle & ~log_pending;
   wire                 units_idle = units_done & quiet;
@@ -335,7 +357,13 @@ module sk_seq (
       ST_RUN: begin
         if (timeout) state_next = ST_FLUSH;
         else if (trigger) state_next = ST_STOP;
+        else if (retry_now) state_next = ST_RECOVER;
         else if (all_retired & units_done) state_next = ST_IDLE;
+      end
+      ST_RECOVER: begin
+        if (timeout) state_next = ST_FLUSH;
+        else if (trigger) state_next = ST_STOP;
+        else if (rewind) state_next = ST_RUN;
       end
       ST_STOP: begin
         if (timeout) state_next = ST_FLUSH;
@@ -354,11 +382,12 @@ module sk_seq (
   // cycle of a job is left out because the walks are still restarting. A
   // stop withdraws fill commands, since the DMA abandons its read clients,
   // and lets a waiting V fill or drain command be taken and finished. A
-  // timeout withdraws a waiting write-out as well.
+  // timeout withdraws a waiting write-out as well. Committed passes keep
+  // writing while the sequencer recovers.
   wire job_start = (state_reg == ST_DERIVE) & (state_next == ST_RUN);
   wire go = (state_reg == ST_RUN) & (state_next == ST_RUN);
-  wire write_go = ((state_reg == ST_RUN) | (state_reg == ST_STOP)) &
-      ((state_next == ST_RUN) | (state_next == ST_STOP));
+  wire write_go = ((state_reg == ST_RUN) | (state_reg == ST_STOP) | recovering) &
+      ((state_next == ST_RUN) | (state_next == ST_STOP) | (state_next == ST_RECOVER));
   wire flush_next = (state_next == ST_FLUSH);
   wire end_ok = (state_reg == ST_RUN) & (state_next == ST_IDLE);
   wire end_stop = (state_reg == ST_STOP) & (state_next == ST_IDLE);
@@ -372,16 +401,13 @@ module sk_seq (
     cause_status = SK_RES_ABORTED;
     if (bus_err_valid) begin
       cause_status = (bus_err_resp == 2'b11) ? SK_RES_DECERR : SK_RES_SLVERR;
-    end else if (fault_now) begin
+    end else if (fault_stop) begin
       cause_status = SK_RES_FAULT;
     end
   end
 
   always @(*) begin
-    if (sp_err_valid) cause_src = sp_err_src;
-    else if (xf_err_valid) cause_src = xf_err_src;
-    else if (cl_err_valid) cause_src = cl_err_src;
-    else cause_src = out_err_src;
+    cause_src = stop_src;
   end
 
   always @(posedge clk) begin
@@ -407,7 +433,7 @@ module sk_seq (
       if (trigger & ~timeout) begin
         stop_status_reg        <= cause_status;
         stop_err_addr_reg      <= bus_err_valid ? bus_err_addr : {SK_ADDR_W{1'b0}};
-        stop_suspect_valid_reg <= ~bus_err_valid & fault_now;
+        stop_suspect_valid_reg <= ~bus_err_valid & fault_stop;
         stop_suspect_src_reg   <= cause_src;
       end
 
@@ -535,10 +561,25 @@ module sk_seq (
   // =========================================================================
   // Activation and weight fills
   // =========================================================================
-  wire [SEQ_W-1:0] act_done_seq;
-  wire [SEQ_W-1:0] act_rel_seq;
-  wire [SEQ_W-1:0] wt_done_seq;
-  wire [SEQ_W-1:0] wt_rel_seq;
+  wire [     SEQ_W-1:0] act_done_seq;
+  wire [     SEQ_W-1:0] act_rel_seq;
+  wire [     SEQ_W-1:0] wt_done_seq;
+  wire [     SEQ_W-1:0] wt_rel_seq;
+
+  wire                  fill_af_valid;
+  wire                  fill_af_ready;
+  wire                  fill_af_half;
+  wire [SK_COORD_W-1:0] fill_af_iy0;
+  wire [SK_COORD_W-1:0] fill_af_ix0;
+  wire [           4:0] fill_af_rows;
+  wire [           4:0] fill_af_cols;
+  wire                  fill_af_done;
+  wire                  fill_wf_valid;
+  wire                  fill_wf_ready;
+  wire                  fill_wf_half;
+  wire [   SK_KB_W-1:0] fill_wf_kb0;
+  wire [  SK_NKB_W-1:0] fill_wf_nkb;
+  wire                  fill_wf_done;
 
   sk_seq_fill u_fill (
       .clk         (clk),
@@ -562,20 +603,20 @@ module sk_seq (
       .act_done_seq(act_done_seq),
       .wt_done_seq (wt_done_seq),
       .regions_done(regions_done),
-      .af_valid    (af_valid),
-      .af_ready    (af_ready),
-      .af_half     (af_half),
-      .af_iy0      (af_iy0),
-      .af_ix0      (af_ix0),
-      .af_rows     (af_rows),
-      .af_cols     (af_cols),
-      .af_done     (af_done),
-      .wf_valid    (wf_valid),
-      .wf_ready    (wf_ready),
-      .wf_half     (wf_half),
-      .wf_kb0      (wf_kb0),
-      .wf_nkb      (wf_nkb),
-      .wf_done     (wf_done)
+      .af_valid    (fill_af_valid),
+      .af_ready    (fill_af_ready),
+      .af_half     (fill_af_half),
+      .af_iy0      (fill_af_iy0),
+      .af_ix0      (fill_af_ix0),
+      .af_rows     (fill_af_rows),
+      .af_cols     (fill_af_cols),
+      .af_done     (fill_af_done),
+      .wf_valid    (fill_wf_valid),
+      .wf_ready    (fill_wf_ready),
+      .wf_half     (fill_wf_half),
+      .wf_kb0      (fill_wf_kb0),
+      .wf_nkb      (fill_wf_nkb),
+      .wf_done     (fill_wf_done)
   );
 
   // =========================================================================
@@ -593,6 +634,21 @@ module sk_seq (
   wire [SK_SLOTS*LOC_W-1:0] log_rd_ly;
   wire [SK_SLOTS*LOC_W-1:0] log_rd_lx;
   wire [    RING_DEPTH-1:0] charge;
+  wire [    RING_DEPTH-1:0] fail_limit;
+
+  // The commit pulse and the refetch flag are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      pass_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       RING_AW-1:0] ref_ptr;
+  wire [     SK_TILE_W-1:0] ref_ty0;
+  wire [     SK_TILE_W-1:0] ref_tx0;
+  wire [SK_SLOTS*LOC_W-1:0] ref_ly;
+  wire [SK_SLOTS*LOC_W-1:0] ref_lx;
+  wire                      ref_act_half;
+  wire                      ref_wt_half;
+  wire [       SK_KB_W-1:0] ref_kb0;
+  wire [      SK_NKB_W-1:0] ref_nkb;
   wire [       RING_AW-1:0] vf_pass;
   wire [       RING_AW-1:0] dr_pass;
   wire                      dr_running;
@@ -600,8 +656,10 @@ module sk_seq (
   wire [       RING_AW-1:0] commit_pass;
   wire [         PTR_W-1:0] acc_done_ptr;
 
+  assign charged = |charge;
+
   // No pass commits once a stop has begun
-  wire                      commit_en = (state_reg == ST_RUN) & ~trigger & ~timeout;
+  wire commit_en = ((state_reg == ST_RUN) | recovering) & ~trigger & ~timeout;
 
   sk_seq_pass u_pass (
       .clk          (clk),
@@ -611,6 +669,8 @@ module sk_seq (
       .write_go     (write_go),
       .flush_next   (flush_next),
       .commit_en    (commit_en),
+      .rewind       (rewind),
+      .ram_fault    (sp_err_valid),
       .cfg_cb       (cfg_cb),
       .push_valid   (push_valid),
       .push_ready   (push_ready),
@@ -644,6 +704,17 @@ module sk_seq (
       .log_ly       (log_rd_ly),
       .log_lx       (log_rd_lx),
       .charge       (charge),
+      .fail_limit   (fail_limit),
+      .commit       (pass_commit),
+      .ref_ptr      (ref_ptr),
+      .ref_ty0      (ref_ty0),
+      .ref_tx0      (ref_tx0),
+      .ref_ly       (ref_ly),
+      .ref_lx       (ref_lx),
+      .ref_act_half (ref_act_half),
+      .ref_wt_half  (ref_wt_half),
+      .ref_kb0      (ref_kb0),
+      .ref_nkb      (ref_nkb),
       .vf_pass      (vf_pass),
       .vf_busy      (vf_busy),
       .dr_pass      (dr_pass),
@@ -695,6 +766,7 @@ module sk_seq (
       .clk           (clk),
       .rst           (rst),
       .start         (job_start),
+      .rewind        (rewind),
       .halt          (~go),
       .cfg_cb        (cfg_cb),
       .walk_ptr      (walk_ptr),
@@ -729,22 +801,25 @@ module sk_seq (
   );
 
   assign busy_pulse = cl_in_valid;
+  assign cl_in_pass = cl_pass;
 
-  // Passes whose last accumulator write has been presented, and the same
-  // count delayed until the cluster has reported every check of the pass
-  reg [     PTR_W-1:0] acc_done_ptr_reg;
+  // Passes whose last accumulator write has been presented, counted once
+  // the cluster has reported every check of the pass. A drain starts only
+  // on this count, so every failure of a pass's accumulate is charged
+  // before its drain can commit it.
   reg [     PTR_W-1:0] acc_chk_ptr_reg;
   reg [CL_ERR_LAG-1:0] pass_done_dly_reg;
   reg [   QUIET_W-1:0] quiet_reg;
 
   always @(posedge clk) begin
     if (rst | job_accept) begin
-      acc_done_ptr_reg  <= {PTR_W{1'b0}};
       acc_chk_ptr_reg   <= {PTR_W{1'b0}};
+      pass_done_dly_reg <= {CL_ERR_LAG{1'b0}};
+    end else if (rewind) begin
+      acc_chk_ptr_reg   <= commit_ptr;
       pass_done_dly_reg <= {CL_ERR_LAG{1'b0}};
     end else begin
       pass_done_dly_reg <= {pass_done_dly_reg[CL_ERR_LAG-2:0], cl_pass_done};
-      if (cl_pass_done) acc_done_ptr_reg <= acc_done_ptr_reg + 1'b1;
       if (pass_done_dly_reg[CL_ERR_LAG-1]) acc_chk_ptr_reg <= acc_chk_ptr_reg + 1'b1;
     end
   end
@@ -759,8 +834,75 @@ module sk_seq (
     end
   end
 
-  assign acc_done_ptr = acc_done_ptr_reg;
+  assign acc_done_ptr = acc_chk_ptr_reg;
   assign quiet        = (quiet_reg == QUIET_CYCLES[QUIET_W-1:0]);
+
+  // =========================================================================
+  // Rewind and refetch
+  // =========================================================================
+  wire                 ref_act_req;
+  wire                 ref_wt_req;
+  wire [  RING_AW-1:0] ref_req_pass;
+  wire [SK_SLOT_W-1:0] ref_req_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 refetch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 units_quiet = ~vf_busy & ~dr_busy & ~issue_busy & quiet;
+
+  sk_seq_retry u_retry (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (job_accept),
+      .recover      (recovering),
+      .halt         ((state_reg == ST_STOP) | (state_reg == ST_FLUSH)),
+      .cfg_pad      (cfg_pad),
+      .units_quiet  (units_quiet),
+      .req_act      (ref_act_req),
+      .req_wt       (ref_wt_req),
+      .req_pass     (ref_req_pass),
+      .req_slot     (ref_req_slot),
+      .ref_ptr      (ref_ptr),
+      .ref_ty0      (ref_ty0),
+      .ref_tx0      (ref_tx0),
+      .ref_ly       (ref_ly),
+      .ref_lx       (ref_lx),
+      .ref_act_half (ref_act_half),
+      .ref_wt_half  (ref_wt_half),
+      .ref_kb0      (ref_kb0),
+      .ref_nkb      (ref_nkb),
+      .rewind       (rewind),
+      .refetch      (refetch),
+      .fill_af_valid(fill_af_valid),
+      .fill_af_ready(fill_af_ready),
+      .fill_af_half (fill_af_half),
+      .fill_af_iy0  (fill_af_iy0),
+      .fill_af_ix0  (fill_af_ix0),
+      .fill_af_rows (fill_af_rows),
+      .fill_af_cols (fill_af_cols),
+      .fill_af_done (fill_af_done),
+      .fill_wf_valid(fill_wf_valid),
+      .fill_wf_ready(fill_wf_ready),
+      .fill_wf_half (fill_wf_half),
+      .fill_wf_kb0  (fill_wf_kb0),
+      .fill_wf_nkb  (fill_wf_nkb),
+      .fill_wf_done (fill_wf_done),
+      .af_valid     (af_valid),
+      .af_ready     (af_ready),
+      .af_half      (af_half),
+      .af_iy0       (af_iy0),
+      .af_ix0       (af_ix0),
+      .af_rows      (af_rows),
+      .af_cols      (af_cols),
+      .af_ly0       (af_ly0),
+      .af_lx0       (af_lx0),
+      .af_done      (af_done),
+      .wf_valid     (wf_valid),
+      .wf_ready     (wf_ready),
+      .wf_half      (wf_half),
+      .wf_kb0       (wf_kb0),
+      .wf_nkb       (wf_nkb),
+      .wf_done      (wf_done)
+  );
 
   // =========================================================================
   // Fault log
@@ -783,6 +925,7 @@ module sk_seq (
       .cl_err_kind     (cl_err_kind),
       .cl_err_slot     (cl_err_slot),
       .cl_err_syndrome (cl_err_syndrome),
+      .cl_err_pass     (cl_err_pass),
       .out_err_valid   (out_err_valid),
       .out_err_src     (out_err_src),
       .out_err_kind    (out_err_kind),
@@ -791,7 +934,8 @@ module sk_seq (
       .bus_err_valid   (bus_err_valid),
       .bus_err_addr    (bus_err_addr[31:0]),
       .vf_pass         (vf_pass),
-      .acc_pass        (acc_chk_ptr_reg[RING_AW-1:0]),
+      .act_slot        (xf_act_slot),
+      .acc_pass        (cl_acc_pass),
       .wx_pass         (wx_pass),
       .cl_pass         (cl_pass),
       .dr_pass         (dr_pass),
@@ -804,6 +948,14 @@ module sk_seq (
       .rd_ly           (log_rd_ly),
       .rd_lx           (log_rd_lx),
       .charge          (charge),
+      .fail_limit      (fail_limit),
+      .third           (third),
+      .fatal           (fatal),
+      .stop_src        (stop_src),
+      .ref_act         (ref_act_req),
+      .ref_wt          (ref_wt_req),
+      .ref_pass        (ref_req_pass),
+      .ref_slot        (ref_req_slot),
       .pending         (log_pending),
       .log_valid       (log_valid),
       .log_tile_y      (log_tile_y),

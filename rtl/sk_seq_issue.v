@@ -5,6 +5,7 @@ module sk_seq_issue (
     clk,
     rst,
     start,
+    rewind,
     halt,
     cfg_cb,
     walk_ptr,
@@ -72,6 +73,7 @@ module sk_seq_issue (
   input wire clk;
   input wire rst;
   input wire start;
+  input wire rewind;
   input wire halt;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [PTR_W-1:0] walk_ptr;
@@ -177,9 +179,11 @@ module sk_seq_issue (
   // =========================================================================
   // Block walk
   // =========================================================================
+  // A rewind restarts the walk at the commit point, the oldest pass whose
+  // records are still in the ring
   always @(posedge clk) begin
-    if (rst | start) begin
-      load_ptr_reg   <= {PTR_W{1'b0}};
+    if (rst | start | rewind) begin
+      load_ptr_reg   <= rewind ? commit_ptr : {PTR_W{1'b0}};
       next_valid_reg <= 1'b0;
       cur_valid_reg  <= 1'b0;
       step_reg       <= {SK_SLOT_W{1'b0}};
@@ -290,7 +294,7 @@ module sk_seq_issue (
         v_pipe_reg[s] <= v_pipe_reg[s-1];
       end
       w_valid_reg <= {w_valid_reg[WX_STAGE-1:0], step & next_valid_reg};
-      if (start) begin
+      if (start | rewind) begin
         v_rel_reg <= {SEQ_W{1'b0}};
       end else if (v_pipe_reg[VB_STAGE][VF_REL]) begin
         v_rel_reg <= v_rel_reg + 1'b1;

@@ -19,6 +19,7 @@ module sk_seq_log (
     cl_err_kind,
     cl_err_slot,
     cl_err_syndrome,
+    cl_err_pass,
     out_err_valid,
     out_err_src,
     out_err_kind,
@@ -27,6 +28,7 @@ module sk_seq_log (
     bus_err_valid,
     bus_err_addr,
     vf_pass,
+    act_slot,
     acc_pass,
     wx_pass,
     cl_pass,
@@ -40,6 +42,14 @@ module sk_seq_log (
     rd_ly,
     rd_lx,
     charge,
+    fail_limit,
+    third,
+    fatal,
+    stop_src,
+    ref_act,
+    ref_wt,
+    ref_pass,
+    ref_slot,
     pending,
     log_valid,
     log_tile_y,
@@ -82,6 +92,7 @@ module sk_seq_log (
   input wire [SK_KIND_W-1:0] cl_err_kind;
   input wire [SK_SLOT_W-1:0] cl_err_slot;
   input wire [31:0] cl_err_syndrome;
+  input wire [RING_AW-1:0] cl_err_pass;
   input wire out_err_valid;
   input wire [SK_SRC_W-1:0] out_err_src;
   input wire [SK_KIND_W-1:0] out_err_kind;
@@ -90,6 +101,7 @@ module sk_seq_log (
   input wire bus_err_valid;
   input wire [31:0] bus_err_addr;
   input wire [RING_AW-1:0] vf_pass;
+  input wire [SK_SLOT_W-1:0] act_slot;
   input wire [RING_AW-1:0] acc_pass;
   input wire [RING_AW-1:0] wx_pass;
   input wire [RING_AW-1:0] cl_pass;
@@ -103,6 +115,14 @@ module sk_seq_log (
   input wire [SK_SLOTS*LOC_W-1:0] rd_ly;
   input wire [SK_SLOTS*LOC_W-1:0] rd_lx;
   output wire [RING_DEPTH-1:0] charge;
+  input wire [RING_DEPTH-1:0] fail_limit;
+  output wire third;
+  output wire fatal;
+  output wire [SK_SRC_W-1:0] stop_src;
+  output wire ref_act;
+  output wire ref_wt;
+  output wire [RING_AW-1:0] ref_pass;
+  output wire [SK_SLOT_W-1:0] ref_slot;
   output wire pending;
   output wire log_valid;
   output wire [SK_TILE_W-1:0] log_tile_y;
@@ -119,19 +139,24 @@ module sk_seq_log (
   // =========================================================================
   // RAM double errors
   // =========================================================================
-  // The failing word's address gives the slot where the RAM is indexed by it.
-  // Accumulator and staging halves alternate per pass, so the half tells a
-  // drain read from an accumulate read or a write-out read.
+  // The failing word's address gives the slot where the RAM is indexed by it,
+  // and the transform names the slot of an activation read. Accumulator and
+  // staging halves alternate per pass, so the half tells a drain read from
+  // an accumulate read or a write-out read. A staging word read for the
+  // write-out belongs to a committed pass, which can no longer be retried.
   reg [RING_AW-1:0] sp_pass;
   reg [SK_SLOT_W-1:0] sp_slot;
+  reg sp_retry;
   wire dr_half_hit = dr_busy & (sp_err_half == dr_pass[0]);
 
   always @(*) begin
-    sp_pass = commit_pass;
-    sp_slot = {SK_SLOT_W{1'b0}};
+    sp_pass  = commit_pass;
+    sp_slot  = {SK_SLOT_W{1'b0}};
+    sp_retry = 1'b1;
     case (sp_err_src)
       SK_SRC_ACT_RAM: begin
         sp_pass = vf_pass;
+        sp_slot = act_slot;
       end
       SK_SRC_V_RAM: begin
         sp_pass = cl_pass;
@@ -145,8 +170,9 @@ module sk_seq_log (
         sp_slot = sp_err_addr[2*SK_SLOT_W-1:SK_SLOT_W];
       end
       SK_SRC_STG_RAM: begin
-        sp_pass = dr_half_hit ? dr_pass : wo_pass;
-        sp_slot = sp_err_addr[2*SK_SLOT_W-1:SK_SLOT_W];
+        sp_pass  = dr_half_hit ? dr_pass : wo_pass;
+        sp_slot  = sp_err_addr[2*SK_SLOT_W-1:SK_SLOT_W];
+        sp_retry = dr_half_hit;
       end
       SK_SRC_PAR_RAM: begin
         sp_pass = dr_pass;
@@ -162,6 +188,7 @@ module sk_seq_log (
   // =========================================================================
   reg [     NSRC-1:0] new_valid;
   reg [     NSRC-1:0] new_has_pass;
+  reg [     NSRC-1:0] new_charge;
   reg [  RING_AW-1:0] new_pass     [0:NSRC-1];
   reg [SK_SLOT_W-1:0] new_slot     [0:NSRC-1];
   reg [ SK_SRC_W-1:0] new_src      [0:NSRC-1];
@@ -171,6 +198,7 @@ module sk_seq_log (
   always @(*) begin
     new_valid[SRC_SP]     = active & sp_err_valid;
     new_has_pass[SRC_SP]  = 1'b1;
+    new_charge[SRC_SP]    = sp_retry;
     new_pass[SRC_SP]      = sp_pass;
     new_slot[SRC_SP]      = sp_slot;
     new_src[SRC_SP]       = sp_err_src;
@@ -179,6 +207,7 @@ module sk_seq_log (
 
     new_valid[SRC_XF]     = active & xf_err_valid;
     new_has_pass[SRC_XF]  = 1'b1;
+    new_charge[SRC_XF]    = 1'b1;
     new_pass[SRC_XF]      = vf_pass;
     new_slot[SRC_XF]      = xf_err_slot;
     new_src[SRC_XF]       = xf_err_src;
@@ -187,7 +216,8 @@ module sk_seq_log (
 
     new_valid[SRC_CL]     = active & cl_err_valid;
     new_has_pass[SRC_CL]  = 1'b1;
-    new_pass[SRC_CL]      = acc_pass;
+    new_charge[SRC_CL]    = 1'b1;
+    new_pass[SRC_CL]      = cl_err_pass;
     new_slot[SRC_CL]      = cl_err_slot;
     new_src[SRC_CL]       = cl_err_src;
     new_kind[SRC_CL]      = cl_err_kind;
@@ -195,6 +225,7 @@ module sk_seq_log (
 
     new_valid[SRC_OUT]    = active & out_err_valid;
     new_has_pass[SRC_OUT] = 1'b1;
+    new_charge[SRC_OUT]   = 1'b1;
     new_pass[SRC_OUT]     = dr_pass;
     new_slot[SRC_OUT]     = out_err_slot;
     new_src[SRC_OUT]      = out_err_src;
@@ -203,6 +234,7 @@ module sk_seq_log (
 
     new_valid[SRC_BUS]    = active & bus_err_valid;
     new_has_pass[SRC_BUS] = 1'b0;
+    new_charge[SRC_BUS]   = 1'b0;
     new_pass[SRC_BUS]     = commit_pass;
     new_slot[SRC_BUS]     = {SK_SLOT_W{1'b0}};
     new_src[SRC_BUS]      = SK_SRC_BUS;
@@ -210,17 +242,42 @@ module sk_seq_log (
     new_syndrome[SRC_BUS] = bus_err_addr;
   end
 
-  // A failure is charged to the pass in whose stage it was found
+  // A failure is charged to the pass in whose stage it was found. The
+  // source of the report that charges a pass its third failure, or of an
+  // unrecoverable one, is the suspect.
   reg [RING_DEPTH-1:0] charge_mask;
+  reg                  third_any;
+  reg [  SK_SRC_W-1:0] third_src;
 
   always @(*) begin
     charge_mask = {RING_DEPTH{1'b0}};
-    for (i = 0; i < NSRC; i = i + 1) begin
-      if (new_valid[i] & new_has_pass[i]) charge_mask[new_pass[i]] = 1'b1;
+    third_any   = 1'b0;
+    third_src   = {SK_SRC_W{1'b0}};
+    for (i = NSRC - 1; i >= 0; i = i - 1) begin
+      if (new_valid[i] & new_charge[i]) begin
+        charge_mask[new_pass[i]] = 1'b1;
+        if (fail_limit[new_pass[i]]) begin
+          third_any = 1'b1;
+          third_src = new_src[i];
+        end
+      end
     end
   end
 
+  wire sp_fatal = new_valid[SRC_SP] & ~sp_retry;
+
   assign charge = charge_mask;
+  assign third = third_any;
+  assign fatal = sp_fatal;
+  assign stop_src = sp_fatal ? sp_err_src : third_src;
+
+  // Refetch requests: an activation patch, or a k-group's weights and
+  // parameters
+  assign ref_act = new_valid[SRC_SP] & (sp_err_src == SK_SRC_ACT_RAM);
+  assign ref_wt   = new_valid[SRC_SP] &
+      ((sp_err_src == SK_SRC_WT_RAM) | (sp_err_src == SK_SRC_PAR_RAM));
+  assign ref_pass = sp_pass;
+  assign ref_slot = sp_slot;
 
   // =========================================================================
   // Pending reports

@@ -9,6 +9,8 @@ module sk_seq_pass (
     write_go,
     flush_next,
     commit_en,
+    rewind,
+    ram_fault,
     cfg_cb,
     push_valid,
     push_ready,
@@ -42,6 +44,17 @@ module sk_seq_pass (
     log_ly,
     log_lx,
     charge,
+    fail_limit,
+    commit,
+    ref_ptr,
+    ref_ty0,
+    ref_tx0,
+    ref_ly,
+    ref_lx,
+    ref_act_half,
+    ref_wt_half,
+    ref_kb0,
+    ref_nkb,
     vf_pass,
     vf_busy,
     dr_pass,
@@ -101,6 +114,8 @@ module sk_seq_pass (
   input wire write_go;
   input wire flush_next;
   input wire commit_en;
+  input wire rewind;
+  input wire ram_fault;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire push_valid;
   output wire push_ready;
@@ -134,6 +149,17 @@ module sk_seq_pass (
   output wire [SK_SLOTS*LOC_W-1:0] log_ly;
   output wire [SK_SLOTS*LOC_W-1:0] log_lx;
   input wire [RING_DEPTH-1:0] charge;
+  output wire [RING_DEPTH-1:0] fail_limit;
+  output wire commit;
+  input wire [RING_AW-1:0] ref_ptr;
+  output wire [SK_TILE_W-1:0] ref_ty0;
+  output wire [SK_TILE_W-1:0] ref_tx0;
+  output wire [SK_SLOTS*LOC_W-1:0] ref_ly;
+  output wire [SK_SLOTS*LOC_W-1:0] ref_lx;
+  output wire ref_act_half;
+  output wire ref_wt_half;
+  output wire [SK_KB_W-1:0] ref_kb0;
+  output wire [SK_NKB_W-1:0] ref_nkb;
   output wire [RING_AW-1:0] vf_pass;
   output wire vf_busy;
   output wire [RING_AW-1:0] dr_pass;
@@ -193,6 +219,7 @@ module sk_seq_pass (
   reg  [    RING_DEPTH-1:0] ring_wt_last;
   reg  [    RING_DEPTH-1:0] ring_act_last;
   reg  [               1:0] ring_fails                                [0:RING_DEPTH-1];
+  reg  [    RING_DEPTH-1:0] ring_charged;
 
   reg  [         PTR_W-1:0] walk_ptr_reg;
   reg  [         PTR_W-1:0] commit_ptr_reg;
@@ -216,6 +243,14 @@ module sk_seq_pass (
   assign log_tx0      = ring_tx0[log_ptr];
   assign log_ly       = ring_ly[log_ptr];
   assign log_lx       = ring_lx[log_ptr];
+  assign ref_ty0      = ring_ty0[ref_ptr];
+  assign ref_tx0      = ring_tx0[ref_ptr];
+  assign ref_ly       = ring_ly[ref_ptr];
+  assign ref_lx       = ring_lx[ref_ptr];
+  assign ref_act_half = ring_act_seq[ref_ptr][0];
+  assign ref_wt_half  = ring_wt_seq[ref_ptr][0];
+  assign ref_kb0      = ring_kb0[ref_ptr];
+  assign ref_nkb      = ring_nkb[ref_ptr];
 
   always @(posedge clk) begin
     if (push) begin
@@ -277,11 +312,13 @@ module sk_seq_pass (
   assign vf_pass     = vf_pass_reg;
   assign vf_done_seq = vf_done_seq_reg;
 
+  // A rewind drops every V half filled for an uncommitted pass and refills
+  // from chunk 0 of the commit point, the first pass to run again
   always @(posedge clk) begin
-    if (rst | clear) begin
+    if (rst | clear | rewind) begin
       vf_valid_reg    <= 1'b0;
       vf_busy_reg     <= 1'b0;
-      vf_ptr_reg      <= {PTR_W{1'b0}};
+      vf_ptr_reg      <= rewind ? commit_ptr_reg : {PTR_W{1'b0}};
       vf_next_cb0_reg <= {SK_CB_W{1'b0}};
       vf_seq_reg      <= {SEQ_W{1'b0}};
       vf_done_seq_reg <= {SEQ_W{1'b0}};
@@ -351,26 +388,33 @@ module sk_seq_pass (
   // =========================================================================
   // Drain and commit
   // =========================================================================
-  reg                 dr_valid_reg;
-  reg                 dr_busy_reg;
-  reg  [   PTR_W-1:0] dr_ptr_reg;
-  reg  [ RING_AW-1:0] dr_pass_reg;
-  reg                 dr_half_reg;
-  reg                 dr_par_half_reg;
-  reg  [         3:0] dr_ntiles_reg;
-  reg  [ SK_KB_W-1:0] dr_kb0_reg;
-  reg  [SK_NKB_W-1:0] dr_nkb_reg;
-  reg  [SK_CNT_W-1:0] dr_cnt_expect_reg;
-  reg  [   PTR_W-1:0] wo_rd_ptr_reg;
+  reg dr_valid_reg;
+  reg dr_busy_reg;
+  reg [PTR_W-1:0] dr_ptr_reg;
+  reg [RING_AW-1:0] dr_pass_reg;
+  reg dr_half_reg;
+  reg dr_par_half_reg;
+  reg [3:0] dr_ntiles_reg;
+  reg [SK_KB_W-1:0] dr_kb0_reg;
+  reg [SK_NKB_W-1:0] dr_nkb_reg;
+  reg [SK_CNT_W-1:0] dr_cnt_expect_reg;
+  reg [PTR_W-1:0] wo_rd_ptr_reg;
 
-  wire [ RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
-  wire [   PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
-  wire                dr_accept = dr_valid_reg & dr_ready;
-  wire                dr_raise = (dr_ptr_reg != acc_done_ptr) & (stg_used < 2) & ~dr_busy_reg;
+  wire [RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
+  wire [PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
+  wire dr_accept = dr_valid_reg & dr_ready;
+  wire dr_raise = (dr_ptr_reg != acc_done_ptr) & (stg_used < 2) & ~dr_busy_reg;
 
-  // A pass commits at the end of its drain unless a stop has begun, since
-  // every fault stops the job in this version.
-  wire                commit = dr_done & commit_en;
+  // A pass commits at the end of its drain unless a stop has begun or a
+  // failure has been charged to it since its last rewind. The scratchpad
+  // reports one double error per cycle and may drop one of the drain's own,
+  // so any double error during the drain also holds the commit back; the
+  // pass then runs again uncharged with the rerun of the failing pass.
+  reg dr_ram_fault_reg;
+  wire dr_failed = ring_charged[dr_pass_reg] | charge[dr_pass_reg] | dr_ram_fault_reg | ram_fault;
+  wire commit_now = dr_done & commit_en & ~dr_failed;
+
+  assign commit      = commit_now;
 
   assign dr_busy     = dr_busy_reg | dr_valid_reg;
   assign dr_running  = dr_busy_reg;
@@ -386,6 +430,10 @@ module sk_seq_pass (
       commit_ptr_reg  <= {PTR_W{1'b0}};
       act_rel_seq_reg <= {SEQ_W{1'b0}};
       wt_rel_seq_reg  <= {SEQ_W{1'b0}};
+    end else if (rewind) begin
+      dr_valid_reg <= 1'b0;
+      dr_busy_reg  <= 1'b0;
+      dr_ptr_reg   <= commit_ptr_reg;
     end else begin
       dr_valid_reg <= dr_valid_reg ? ~dr_ready : (go & dr_raise);
       if (dr_accept) begin
@@ -394,7 +442,7 @@ module sk_seq_pass (
       end else if (dr_done) begin
         dr_busy_reg <= 1'b0;
       end
-      if (commit) begin
+      if (commit_now) begin
         commit_ptr_reg <= commit_ptr_reg + 1'b1;
         if (ring_act_last[commit_slot]) act_rel_seq_reg <= act_rel_seq_reg + 1'b1;
         if (ring_wt_last[commit_slot]) wt_rel_seq_reg <= wt_rel_seq_reg + 1'b1;
@@ -404,6 +452,11 @@ module sk_seq_pass (
 
   always @(posedge clk) begin
     if (dr_accept) dr_pass_reg <= dr_slot;
+  end
+
+  always @(posedge clk) begin
+    if (rst | clear | dr_accept) dr_ram_fault_reg <= 1'b0;
+    else if (dr_busy_reg & ram_fault) dr_ram_fault_reg <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -496,21 +549,34 @@ module sk_seq_pass (
   // Failure counts
   // =========================================================================
   // A pass's count clears only when that pass commits or its record is
-  // written for a new pass.
+  // written for a new pass. Every report between a failure and the rewind
+  // belongs to the same attempt, so a pass is charged once per attempt.
   always @(posedge clk) begin
     if (rst) begin
       for (n = 0; n < RING_DEPTH; n = n + 1) begin
         ring_fails[n] <= 2'd0;
       end
+      ring_charged <= {RING_DEPTH{1'b0}};
     end else begin
       for (n = 0; n < RING_DEPTH; n = n + 1) begin
-        if ((push & (walk_slot == n[RING_AW-1:0])) | (commit & (commit_slot == n[RING_AW-1:0]))) begin
-          ring_fails[n] <= 2'd0;
-        end else if (charge[n] & (ring_fails[n] != 2'd3)) begin
-          ring_fails[n] <= ring_fails[n] + 1'b1;
+        if ((push & (walk_slot == n[RING_AW-1:0])) |
+            (commit_now & (commit_slot == n[RING_AW-1:0]))) begin
+          ring_fails[n]   <= 2'd0;
+          ring_charged[n] <= 1'b0;
+        end else if (charge[n] & ~ring_charged[n]) begin
+          if (ring_fails[n] != 2'd3) ring_fails[n] <= ring_fails[n] + 1'b1;
+          ring_charged[n] <= 1'b1;
+        end else if (rewind) begin
+          ring_charged[n] <= 1'b0;
         end
       end
     end
   end
+
+  generate
+    for (g = 0; g < RING_DEPTH; g = g + 1) begin : g_limit
+      assign fail_limit[g] = (ring_fails[g] == 2'd2) & ~ring_charged[g];
+    end
+  endgenerate
 
 endmodule

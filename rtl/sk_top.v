@@ -176,6 +176,8 @@ module sk_top #(
   wire [            SK_COORD_W-1:0] af_ix0;
   wire [                       4:0] af_rows;
   wire [                       4:0] af_cols;
+  wire [                       4:0] af_ly0;
+  wire [                       4:0] af_lx0;
   wire                              af_done;
   wire                              wf_valid;
   wire                              wf_ready;
@@ -238,6 +240,8 @@ module sk_top #(
   wire                              cl_in_swap;
   wire                              cl_in_last;
   wire                              cl_in_acc_half;
+  wire [             SK_PASS_W-1:0] cl_in_pass;
+  wire [             SK_PASS_W-1:0] cl_acc_pass;
   wire                              cl_pass_done;
 
   // Sequencer to output unit (drain)
@@ -312,12 +316,14 @@ module sk_top #(
   wire [              SK_SRC_W-1:0] xf_err_src;
   wire [             SK_KIND_W-1:0] xf_err_kind;
   wire [             SK_SLOT_W-1:0] xf_err_slot;
+  wire [             SK_SLOT_W-1:0] xf_act_slot;
   wire [                      31:0] xf_err_syndrome;
   wire                              cl_err_valid;
   wire [              SK_SRC_W-1:0] cl_err_src;
   wire [             SK_KIND_W-1:0] cl_err_kind;
   wire [             SK_SLOT_W-1:0] cl_err_slot;
   wire [                      31:0] cl_err_syndrome;
+  wire [             SK_PASS_W-1:0] cl_err_pass;
   wire                              out_err_valid;
   wire [              SK_SRC_W-1:0] out_err_src;
   wire [             SK_KIND_W-1:0] out_err_kind;
@@ -424,6 +430,8 @@ module sk_top #(
       .af_ix0            (af_ix0),
       .af_rows           (af_rows),
       .af_cols           (af_cols),
+      .af_ly0            (af_ly0),
+      .af_lx0            (af_lx0),
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
@@ -474,7 +482,9 @@ module sk_top #(
       .cl_in_swap        (cl_in_swap),
       .cl_in_last        (cl_in_last),
       .cl_in_acc_half    (cl_in_acc_half),
+      .cl_in_pass        (cl_in_pass),
       .cl_pass_done      (cl_pass_done),
+      .cl_acc_pass       (cl_acc_pass),
       .dr_valid          (dr_valid),
       .dr_ready          (dr_ready),
       .dr_acc_half       (dr_acc_half),
@@ -494,11 +504,13 @@ module sk_top #(
       .xf_err_kind       (xf_err_kind),
       .xf_err_slot       (xf_err_slot),
       .xf_err_syndrome   (xf_err_syndrome),
+      .xf_act_slot       (xf_act_slot),
       .cl_err_valid      (cl_err_valid),
       .cl_err_src        (cl_err_src),
       .cl_err_kind       (cl_err_kind),
       .cl_err_slot       (cl_err_slot),
       .cl_err_syndrome   (cl_err_syndrome),
+      .cl_err_pass       (cl_err_pass),
       .out_err_valid     (out_err_valid),
       .out_err_src       (out_err_src),
       .out_err_kind      (out_err_kind),
@@ -572,6 +584,8 @@ module sk_top #(
       .af_ix0        (af_ix0),
       .af_rows       (af_rows),
       .af_cols       (af_cols),
+      .af_ly0        (af_ly0),
+      .af_lx0        (af_lx0),
       .af_done       (af_done),
       .wf_valid      (wf_valid),
       .wf_ready      (wf_ready),
@@ -712,6 +726,7 @@ module sk_top #(
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
+      .act_rd_slot    (xf_act_slot),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -748,6 +763,7 @@ module sk_top #(
       .cl_in_swap     (cl_in_swap),
       .cl_in_last     (cl_in_last),
       .cl_in_acc_half (cl_in_acc_half),
+      .cl_in_pass     (cl_in_pass),
       .acc_rd_en      (acc_rd_en),
       .acc_rd_half    (acc_rd_half),
       .acc_rd_addr    (acc_rd_addr),
@@ -757,11 +773,13 @@ module sk_top #(
       .acc_wr_addr    (acc_wr_addr),
       .acc_wr_data    (acc_wr_data),
       .cl_pass_done   (cl_pass_done),
+      .cl_acc_pass    (cl_acc_pass),
       .cl_err_valid   (cl_err_valid),
       .cl_err_src     (cl_err_src),
       .cl_err_kind    (cl_err_kind),
       .cl_err_slot    (cl_err_slot),
-      .cl_err_syndrome(cl_err_syndrome)
+      .cl_err_syndrome(cl_err_syndrome),
+      .cl_err_pass    (cl_err_pass)
   );
 
   // =========================================================================

@@ -25,6 +25,7 @@ module sk_xform (
     act_rd_half,
     act_rd_addr,
     act_rd_data,
+    act_rd_slot,
     vb_wr_en,
     vb_wr_half,
     vb_wr_addr,
@@ -76,6 +77,7 @@ module sk_xform (
   output wire act_rd_half;
   output wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
   input wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  output wire [SK_SLOT_W-1:0] act_rd_slot;
 
   // V buffer writes
   output wire vb_wr_en;
@@ -126,6 +128,7 @@ module sk_xform (
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
+      .act_rd_slot    (act_rd_slot),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),

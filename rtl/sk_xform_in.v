@@ -25,6 +25,7 @@ module sk_xform_in (
     act_rd_half,
     act_rd_addr,
     act_rd_data,
+    act_rd_slot,
     vb_wr_en,
     vb_wr_half,
     vb_wr_addr,
@@ -62,6 +63,7 @@ module sk_xform_in (
 
   // Pipeline stages, counted from the issue counters
   localparam integer ST_GRID = 2;
+  localparam integer ST_RET = 5;
   localparam integer ST_WR = 8;
   localparam integer ST_VSUM = 10;
   localparam integer NSTAGE = ST_VSUM;
@@ -94,6 +96,7 @@ module sk_xform_in (
   output wire act_rd_half;
   output wire [SK_ACT_BANKS*AW-1:0] act_rd_addr;
   input wire [SK_ACT_BANKS*DW-1:0] act_rd_data;
+  output wire [SK_SLOT_W-1:0] act_rd_slot;
 
   output wire vb_wr_en;
   output wire vb_wr_half;
@@ -351,6 +354,7 @@ module sk_xform_in (
   assign act_rd_en   = act_rd_en_reg;
   assign act_rd_half = act_half_reg;
   assign act_rd_addr = act_rd_addr_reg;
+  assign act_rd_slot = slot_pipe_reg[ST_RET*SK_SLOT_W-1-:SK_SLOT_W];
 
   // =========================================================================
   // Stages 4 and 5: read latency

@@ -29,6 +29,7 @@ class sk_tests;
         bit found;
         queue_tests(name, found);
         if (!found) fault_tests(name, found);
+        if (!found) retry_tests(name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -36,6 +37,7 @@ class sk_tests;
 
   `include "sk_tests_queue.svh"
   `include "sk_tests_fault.svh"
+  `include "sk_tests_retry.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps

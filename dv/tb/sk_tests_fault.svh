@@ -965,13 +965,14 @@
   // -------------------------------------------------------------------------
   // A retry of the pass recovers the fault, so the job must end OK with
   // exact output and the detection must be logged with its source and kind.
-  // This version stops with FAULT, so the status check fails until retry is
-  // built. The other checks hold either way.
   // trigger 0: after the count-th write of the word, 1: after its count-th
-  // read, 2: in a PE once count passes have left the accumulate stage
+  // read, 2: in a PE once count passes have left the accumulate stage. A
+  // logged tile may lie up to span - 1 tiles below and right of the one
+  // given, for a word that several tile windows read.
   task fault_job(sk_layer layer, sk_fault_site site, int trigger, int unsigned count,
                  int unsigned source, int unsigned kind, int tile_y, int tile_x,
-                 int unsigned syndromes[$], int failed_pass, bit need_writes);
+                 int unsigned syndromes[$], int failed_pass, bit need_writes,
+                 int unsigned span = 1);
     string           what;
     longint unsigned bound;
     int unsigned     count_before;
@@ -1050,7 +1051,8 @@
       if (((data0[i] >> 24) & 32'h1f) == source && ((data0[i] >> 29) & 32'h7) == kind) begin
         logged = 1;
         if (tile_y >= 0)
-          sk_report::check(((data0[i] >> 12) & 32'hfff) == tile_y && (data0[i] & 32'hfff) == tile_x,
+          sk_report::check(((data0[i] >> 12) & 32'hfff) - tile_y < span &&
+                               (data0[i] & 32'hfff) - tile_x < span,
                            $sformatf(
                            "%s: logged tile (y %0d, x %0d), expected (y %0d, x %0d)",
                            what,
@@ -1241,8 +1243,7 @@
     layer_passes(layer, passes);
     reader = first_reader(passes, int'(ly) - 1, int'(lx) - 1);
     ram_syndrome(site, syndromes);
-    fault_job(layer, site, 0, 1, 16, 5, passes[reader].ty[0], passes[reader].tx[0], syndromes,
-              reader, 0);
+    fault_job(layer, site, 0, 1, 16, 5, (ly - 2) / 2, (lx - 2) / 2, syndromes, reader, 0, 2);
 
     // V word of the last pass
     layer = make_layer("ram_v", 1, 8, 16, 20, 20, 1);

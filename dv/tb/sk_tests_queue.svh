@@ -833,7 +833,9 @@
         QueueSourceStaging,
         QueueSourceStaging
     };
-    int unsigned tile_x[4] = '{0, 0, 1, 5};
+    // an activation double error is logged with the tile whose window read
+    // the word, the others with the first tile of the pass
+    int unsigned tile_x[4] = '{3, 0, 1, 5};
     // the syndrome of a RAM double error holds the bank in bits 31:24 and the
     // word address in bits 15:0; the flips are in bank 5 of the activation RAM
     // and in codeword 0 of every word
@@ -869,9 +871,12 @@
     env.write(sk_reg::corr_count, $urandom);
     env.expect_reg(sk_reg::corr_count, 0, "CORR_COUNT after a write");
 
-    // double-bit flips stop the job with FAULT; only passes committed
-    // before the fault are written
+    // double-bit flips put back after every write of the word fail the pass
+    // on every run, so its third failure stops the job with FAULT; only
+    // passes committed before the fault are written, and every failure is
+    // logged
     foreach (ram_kinds[i]) begin
+      int unsigned level;
       string what = $sformatf("double error in the %s", names[i]);
       bit second_pass = i == 3;
 
@@ -894,12 +899,14 @@
                          env.mem.aw_count - writes_before
                          ));
       end
-      env.expect_reg(sk_reg::errlog_status, 1, {what, ": ERRLOG_STATUS"});
+      env.read(sk_reg::errlog_status, level);
+      sk_report::check(level == 3, $sformatf(
+                       "%s: ERRLOG_STATUS 0x%08h, expected 3 entries", what, level));
       queue_expect_entry(what, queue_entry(QueueKindRam, sources[i], 0, tile_x[i]),
                          (banks[i] << 24) | words[i]);
       env.expect_reg(sk_reg::suspect, queue_code.suspect_valid | sources[i], {what, ": SUSPECT"});
       queue_expect_irq(what, sk_reg::irq_error);
-      env.write(sk_reg::errlog_pop, $urandom);
+      repeat (level & queue_code.errlog_count) env.write(sk_reg::errlog_pop, $urandom);
       env.expect_reg(sk_reg::errlog_status, 0, {what, ": ERRLOG_STATUS after ERRLOG_POP"});
       queue_restart(what);
     end
@@ -1592,7 +1599,7 @@
     expected["ERR_ADDR_LO"]   = bus_addr[31:0];
     expected["ERR_ADDR_HI"]   = 32'(bus_addr[39:32]);
     expected["JOB_COUNT"]     = 3;
-    expected["ERRLOG_STATUS"] = 2;
+    expected["ERRLOG_STATUS"] = 4;  // the bus error and three failures of the pass
     expected["ERRLOG_DATA0"]  = queue_entry(QueueKindBus, QueueSourceBus, 0, 0);
     expected["ERRLOG_DATA1"]  = bus_addr[31:0];
     dont_care["JOB_CYCLES"]   = 1;

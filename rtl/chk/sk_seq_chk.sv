@@ -74,7 +74,11 @@ module sk_seq_chk (
     sp_err_valid,
     xf_err_valid,
     cl_err_valid,
-    out_err_valid
+    out_err_valid,
+    commit,
+    recovering,
+    rewind,
+    refetch
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -84,6 +88,10 @@ module sk_seq_chk (
   localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
   localparam integer LOG_PASSES = 32;  // passes remembered for order checks
   localparam integer CNT_W = 32;
+
+  // Rewinds between two commits: each is charged to one of at most three
+  // uncommitted passes (drain, accumulate, V fill), and each pass to two
+  localparam integer REWIND_MAX = 6;
 
   input logic clk;
   input logic rst;
@@ -158,6 +166,10 @@ module sk_seq_chk (
   input logic xf_err_valid;
   input logic cl_err_valid;
   input logic out_err_valid;
+  input logic commit;
+  input logic recovering;
+  input logic rewind;
+  input logic refetch;
 
   // =========================================================================
   // Reference state
@@ -168,13 +180,16 @@ module sk_seq_chk (
   wire vf_hs = vf_valid && vf_ready;
   wire dr_hs = dr_valid && dr_ready;
   wire wo_hs = wo_valid && wo_ready;
-  wire cause = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || bus_err_valid ||
-      job_abort;
+  wire fault_seen = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid;
 
   logic job_active;
   logic stopped;
   logic [CNT_W-1:0] af_count;
   logic [CNT_W-1:0] wf_count;
+  logic [CNT_W-1:0] af_fill_count;
+  logic [CNT_W-1:0] wf_fill_count;
+  logic [CNT_W-1:0] rewinds;
+  logic [CNT_W-1:0] faults;
   logic [CNT_W-1:0] vf_pass_count;
   logic [CNT_W-1:0] dr_count;
   logic [CNT_W-1:0] commit_count;
@@ -192,8 +207,8 @@ module sk_seq_chk (
   logic [3:0] v_ncb[2];
   logic [3:0] v_ntiles[2];
 
-  // A drain that ends before any stop cause of its job commits its pass
-  wire commit = dr_done && !stopped && !cause;
+  // The sequencer's commit pulse; the properties below bound when it may
+  // come
 
   // Drain and V fill fields of every pass, for the write-out compare
   logic [3:0] pass_ntiles[LOG_PASSES];
@@ -209,6 +224,10 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      af_fill_count <= '0;
+      wf_fill_count <= '0;
+      rewinds       <= '0;
+      faults        <= '0;
       vf_pass_count <= '0;
       dr_count      <= '0;
       commit_count  <= '0;
@@ -228,6 +247,10 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      af_fill_count <= '0;
+      wf_fill_count <= '0;
+      rewinds       <= '0;
+      faults        <= '0;
       vf_pass_count <= '0;
       dr_count      <= '0;
       commit_count  <= '0;
@@ -240,9 +263,14 @@ module sk_seq_chk (
       acc_held      <= 2'b00;
     end else begin
       if (done_valid) job_active <= 1'b0;
-      if (job_active && cause) stopped <= 1'b1;
+      if (job_active && dma_stop) stopped <= 1'b1;
+      if (job_active && fault_seen) faults <= faults + 1;
       if (af_hs) af_count <= af_count + 1;
       if (wf_hs) wf_count <= wf_count + 1;
+      if (af_hs && !refetch) af_fill_count <= af_fill_count + 1;
+      if (wf_hs && !refetch) wf_fill_count <= wf_fill_count + 1;
+      if (commit) rewinds <= '0;
+      else if (rewind) rewinds <= rewinds + 1;
       if (af_done) af_done_count <= af_done_count + 1;
       if (wf_done) wf_done_count <= wf_done_count + 1;
       if (commit) commit_count <= commit_count + 1;
@@ -272,6 +300,15 @@ module sk_seq_chk (
 
       if (cl_in_valid && cl_in_last) acc_held[cl_in_acc_half] <= 1'b1;
       if (commit) acc_held[dr_half] <= 1'b0;
+
+      // A rewind drops every uncommitted pass with its V and accumulator
+      // halves and runs again from the commit point
+      if (rewind) begin
+        vf_pass_count <= commit_count;
+        dr_count      <= commit_count;
+        v_filled      <= 2'b00;
+        acc_held      <= 2'b00;
+      end
     end
   end
 
@@ -303,10 +340,11 @@ module sk_seq_chk (
   // =========================================================================
   // Command handshakes
   // =========================================================================
-  // Fill commands are withdrawn when a stop begins; the other commands wait
-  // to be taken, except a write-out at a timeout.
+  // Fill commands are withdrawn when a stop or a recovery begins; the other
+  // commands wait to be taken, except a write-out at a timeout.
   a_af_hold :
-  assert property (@(posedge clk) disable iff (rst) af_valid && !af_ready |=> af_valid || dma_stop);
+  assert property (@(posedge clk) disable iff (rst)
+    af_valid && !af_ready |=> af_valid || dma_stop || recovering);
 
   a_af_stable :
   assert property (@(posedge clk) disable iff (rst) af_valid && !af_ready |=> !af_valid || $stable(
@@ -314,7 +352,8 @@ module sk_seq_chk (
   ));
 
   a_wf_hold :
-  assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> wf_valid || dma_stop);
+  assert property (@(posedge clk) disable iff (rst)
+    wf_valid && !wf_ready |=> wf_valid || dma_stop || recovering);
 
   a_wf_stable :
   assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> !wf_valid || $stable(
@@ -336,11 +375,12 @@ module sk_seq_chk (
       {wo_stg_half, wo_ntiles, wo_tile_y, wo_tile_x, wo_kb0, wo_nkb}
   )) || (done_valid && done_status == SK_RES_TIMEOUT));
 
+  // Fills of the walk alternate halves; a refetch rewrites a held half
   a_af_alternate :
-  assert property (@(posedge clk) disable iff (rst) af_hs |-> af_half == af_count[0]);
+  assert property (@(posedge clk) disable iff (rst) af_hs && !refetch |-> af_half == af_fill_count[0]);
 
   a_wf_alternate :
-  assert property (@(posedge clk) disable iff (rst) wf_hs |-> wf_half == wf_count[0]);
+  assert property (@(posedge clk) disable iff (rst) wf_hs && !refetch |-> wf_half == wf_fill_count[0]);
 
   a_af_done :
   assert property (@(posedge clk) disable iff (rst) af_done |-> af_done_count < af_count);
@@ -357,6 +397,22 @@ module sk_seq_chk (
   // =========================================================================
   // Stop
   // =========================================================================
+  // =========================================================================
+  // Commit, rewind and the retry bound
+  // =========================================================================
+  a_commit_drain :
+  assert property (@(posedge clk) disable iff (rst) commit |-> dr_done && !dma_stop);
+
+  a_rewind_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    rewind |-> !vf_busy && !dr_busy && !vf_valid && !dr_valid && !cl_in_valid && !refetch);
+
+  a_rewind_cause :
+  assert property (@(posedge clk) disable iff (rst) rewind |-> faults != 0);
+
+  a_rewind_bound :
+  assert property (@(posedge clk) disable iff (rst) rewinds <= REWIND_MAX);
+
   a_stop_no_new :
   assert property (@(posedge clk) disable iff (rst) dma_stop |-> !af_valid && !wf_valid && !$rose(
       vf_valid
@@ -532,5 +588,9 @@ bind sk_seq sk_seq_chk u_seq_chk (
     .sp_err_valid  (sp_err_valid),
     .xf_err_valid  (xf_err_valid),
     .cl_err_valid  (cl_err_valid),
-    .out_err_valid (out_err_valid)
+    .out_err_valid (out_err_valid),
+    .commit        (pass_commit),
+    .recovering    (recovering),
+    .rewind        (rewind),
+    .refetch       (refetch)
 );

@@ -39,6 +39,7 @@ module tb_cluster;
   logic                              cl_in_swap;
   logic                              cl_in_last;
   logic                              cl_in_acc_half;
+  logic [             SK_PASS_W-1:0] cl_in_pass;
   wire                               acc_rd_en;
   wire                               acc_rd_half;
   wire  [            SK_ACCB_AW-1:0] acc_rd_addr;
@@ -53,6 +54,8 @@ module tb_cluster;
   wire  [             SK_KIND_W-1:0] cl_err_kind;
   wire  [             SK_SLOT_W-1:0] cl_err_slot;
   wire  [                      31:0] cl_err_syndrome;
+  wire  [             SK_PASS_W-1:0] cl_err_pass;
+  wire  [             SK_PASS_W-1:0] cl_acc_pass;
 
   sk_cluster dut (
       .clk            (clk),
@@ -69,6 +72,7 @@ module tb_cluster;
       .cl_in_swap     (cl_in_swap),
       .cl_in_last     (cl_in_last),
       .cl_in_acc_half (cl_in_acc_half),
+      .cl_in_pass     (cl_in_pass),
       .acc_rd_en      (acc_rd_en),
       .acc_rd_half    (acc_rd_half),
       .acc_rd_addr    (acc_rd_addr),
@@ -78,11 +82,13 @@ module tb_cluster;
       .acc_wr_addr    (acc_wr_addr),
       .acc_wr_data    (acc_wr_data),
       .cl_pass_done   (cl_pass_done),
+      .cl_acc_pass    (cl_acc_pass),
       .cl_err_valid   (cl_err_valid),
       .cl_err_src     (cl_err_src),
       .cl_err_kind    (cl_err_kind),
       .cl_err_slot    (cl_err_slot),
-      .cl_err_syndrome(cl_err_syndrome)
+      .cl_err_syndrome(cl_err_syndrome),
+      .cl_err_pass    (cl_err_pass)
   );
 
   // ===========================================================================
@@ -405,6 +411,7 @@ module tb_cluster;
     int src;
     int kind;
     int slot;
+    int pass;
     logic [31:0] syndrome;
   } err_t;
 
@@ -452,7 +459,8 @@ module tb_cluster;
   function automatic void monitor();
     if (cl_err_valid) begin
       errs.push_back('{cycle: cycle, src: int'(cl_err_src), kind: int'(cl_err_kind),
-                     slot: int'(cl_err_slot), syndrome: cl_err_syndrome});
+                     slot: int'(cl_err_slot), pass: int'(cl_err_pass), syndrome: cl_err_syndrome
+                     });
     end
     if (acc_wr_en) writes_seen++;
     if (cl_pass_done) begin
@@ -496,6 +504,7 @@ module tb_cluster;
     cl_in_swap = 1'($urandom);
     cl_in_last = 1'($urandom);
     cl_in_acc_half = 1'($urandom);
+    cl_in_pass = SK_PASS_W'($urandom);
     if (c.i_valid) begin
       pass_c ps = passes[c.i_pass];
       for (int p = 0; p < SK_NARR; p++) begin
@@ -510,6 +519,7 @@ module tb_cluster;
       cl_in_swap = c.swap;
       cl_in_last = c.last;
       cl_in_acc_half = ps.half;
+      cl_in_pass = SK_PASS_W'(ps.id);
       items_sent++;
     end
     if (c.target) begin
@@ -709,6 +719,10 @@ module tb_cluster;
     if (!inj_hit) $display("  flip was not applied");
     foreach (errs[e]) begin
       if (errs[e].src != p) ok = 1'b0;
+      if (errs[e].pass != (ps.id % (1 << SK_PASS_W))) begin
+        ok = 1'b0;
+        $display("  report tagged pass %0d, expected %0d", errs[e].pass, ps.id % (1 << SK_PASS_W));
+      end
     end
 
     case (kind)

@@ -66,6 +66,7 @@ module tb_xform;
   logic [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
 
   wire vb_wr_en;
+  wire [SK_SLOT_W-1:0] act_rd_slot;
   wire vb_wr_half;
   wire [SK_VB_AW-1:0] vb_wr_addr;
   wire [SK_NARR*SK_VB_DW-1:0] vb_wr_data;
@@ -108,6 +109,7 @@ module tb_xform;
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
+      .act_rd_slot    (act_rd_slot),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -192,12 +194,26 @@ module tb_xform;
   int writes_seen;
   bit accepted_q;
 
+  // Read enables and returned-read slots of the last cycles, by cycle mod 8.
+  // The V word of a window is written 3 cycles after its read data returns.
+  bit read_hist[8];
+  int slot_hist[8];
+
   always @(posedge clk) begin
     cycle++;
     accepted_q <= vf_valid & vf_ready & ~rst;
     if (!rst) begin
       if (vf_valid && vf_ready) accept_cycle = cycle;
       reads += longint'($countones(act_rd_en));
+      read_hist[cycle%8] = |act_rd_en;
+      slot_hist[cycle%8] = int'(act_rd_slot);
+      if (vb_wr_en && read_hist[(cycle-5)%8]) begin
+        check(slot_hist[(cycle-3)%8] == int'(vb_wr_addr[SK_SLOT_W-1:0]), $sformatf(
+              "act_rd_slot %0d with the read data of the window of slot %0d",
+              slot_hist[(cycle-3)%8],
+              vb_wr_addr[SK_SLOT_W-1:0]
+              ));
+      end
       if (vb_wr_en) begin
         vbuf[vb_wr_half][vb_wr_addr] = vb_wr_data;
         vbuf_writes[vb_wr_half][vb_wr_addr]++;

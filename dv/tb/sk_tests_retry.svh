@@ -1,0 +1,451 @@
+// ---------------------------------------------------------------------------
+// sk_tests_retry.svh : tile-pass retry, retry bound and recovery cost tests
+// ---------------------------------------------------------------------------
+// Included inside class sk_tests, after the fault tests.
+
+  task retry_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "retry_third_failure": retry_third_failure();
+      "retry_weight_dbe":    retry_weight_dbe();
+      "retry_stages":        retry_stages();
+      default:               found = 1'b0;
+    endcase
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Deposits and observation
+  // -------------------------------------------------------------------------
+  int unsigned retry_flips;
+  int unsigned retry_writes_open[$];
+
+  task wait_rewind(longint unsigned limit, output bit done);
+    longint unsigned begun = env.sys.cycle;
+    done = 0;
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      if (sk_tb_top.u_dut.u_seq.rewind === 1'b1) begin
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Waits until the cluster takes an item of the pass whose ring record is
+  // slot; passes take records in loop order from 0 at the start of a job
+  task wait_issue(int unsigned slot, longint unsigned limit, output bit done);
+    longint unsigned begun = env.sys.cycle;
+    done = 0;
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      if (sk_tb_top.u_dut.cl_in_valid === 1'b1 && int'(sk_tb_top.u_dut.cl_in_pass) == slot) begin
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Flips one bit of the V word that the input transform writes next; the
+  // sum check reads the same register
+  task flip_v_write(int unsigned index, longint unsigned limit, output bit done);
+    longint unsigned begun = env.sys.cycle;
+    done = 0;
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      if (sk_tb_top.u_dut.u_xform.u_in.vb_wr_en === 1'b1) begin
+        sk_tb_top.u_dut.u_xform.u_in.vb_wr_data_reg[index] <=
+            ~sk_tb_top.u_dut.u_xform.u_in.vb_wr_data_reg[index];
+        sk_report::note($sformatf("fault: flipped V write bit %0d at cycle %0d", index,
+                                  env.sys.cycle));
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  // A partial sum in a random reachable PE of a random array
+  function sk_fault_site random_psum(output int unsigned array, output int unsigned bit_index);
+    int rows[3] = '{0, 3, 7};
+    int cols[3] = '{0, 4, 8};
+    int pick = $urandom_range(0, 2);
+    int bits[$];
+    array     = $urandom_range(0, 15);
+    bit_index = $urandom_range(0, 20);
+    bits.push_back(int'(bit_index));
+    return sk_fault::pe_reg(SK_SITE_PE_PSUM, int'(array), rows[pick], cols[pick], bits);
+  endfunction
+
+  // Reads and prints the error log
+  task retry_log(string what, output int unsigned data0[$]);
+    int unsigned data1    [$];
+    bit          overflow;
+
+    read_log(data0, data1, overflow);
+    foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
+    sk_report::check(!overflow, $sformatf("%s: error log overflow", what));
+  endtask
+
+  // Log entries with the given source and kind
+  static function int unsigned log_count(int unsigned data0[$], int unsigned source,
+                                         int unsigned kind);
+    int unsigned count = 0;
+    foreach (data0[i])
+      if (((data0[i] >> 24) & 32'h1f) == source && ((data0[i] >> 29) & 32'h7) == kind) count++;
+    return count;
+  endfunction
+
+  // Ends the job, or fails after the bound
+  task retry_wait(string what, sk_layer layer, output bit ended);
+    wait_end(what, job_bound(layer), ended);
+    fault.armed = 0;
+    env.cycles(2);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // retry_third_failure
+  // -------------------------------------------------------------------------
+  // The same partial sum is flipped in the last pass on its first run and on
+  // both reruns, with write responses slow enough that earlier passes still
+  // have writes open. The third failure stops the job with FAULT and the
+  // array as suspect. Passes committed before the stop are written whole and
+  // once, in loop order, and the last pass writes nothing. The flip waits 20
+  // busy cycles after the last pass's first item, longer than the array, so
+  // it lands in that pass and not in an earlier one that runs again with it.
+  task retry_third_failure();
+    sk_layer         layer;
+    sk_pass_t        passes      [$];
+    sk_fault_site    site;
+    string           what;
+    int unsigned     array;
+    int unsigned     bit_index;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0       [$];
+    int unsigned     full;
+    longint unsigned bound;
+    bit              ended;
+
+    fault_setup();
+    env.mem.read_latency  = 30;
+    env.mem.write_latency = 1200;
+    env.mem.set_backpressure(85, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    layer = make_layer("third_failure", 1, 8, 16, 20, 20, 1);
+    layer_passes(layer, passes);
+    site  = random_psum(array, bit_index);
+    what  = $sformatf("%s in %s", site.describe(), layer.name);
+    bound = job_bound(layer);
+
+    env.read(sk_reg::job_count, count_before);
+    retry_flips = 0;
+    retry_writes_open.delete();
+    fault.armed = 1;
+    fork
+      begin
+        bit done = 1;
+        for (int attempt = 0; attempt < 3 && done; attempt++) begin
+          if (attempt > 0) wait_rewind(bound, done);
+          if (done) wait_issue((passes.size() - 1) % 16, bound, done);
+          if (done) fault.deposit_when_busy(site, 20, bound, done);
+          if (done) begin
+            retry_flips++;
+            retry_writes_open.push_back(env.mem.outstanding_writes());
+          end
+        end
+      end
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    if (!ended) return;
+
+    sk_report::check(retry_flips == 3, $sformatf("%s: %0d of 3 flips made", what, retry_flips));
+    foreach (retry_writes_open[i])
+      sk_report::note($sformatf("%s: flip %0d with %0d writes open", what, i, retry_writes_open[i]));
+    sk_report::check(retry_writes_open.size() == 3 && retry_writes_open[2] != 0, $sformatf(
+                     "%s: no writes open at the third failure", what));
+
+    check_end(what, res_fault, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    sk_report::check(suspect == (suspect_valid | array), $sformatf(
+                     "%s: SUSPECT 0x%08h, expected 0x%08h", what, suspect, suspect_valid | array));
+    // every failure of the three runs is logged, and a run can log the same
+    // accumulator word more than once before the issue stops
+    retry_log(what, data0);
+    sk_report::check(data0.size() >= 3 && log_count(data0, array, 0) == data0.size(), $sformatf(
+                     "%s: %0d log entries, %0d lane failures of array %0d, expected all and 3 or more",
+                     what,
+                     data0.size(),
+                     log_count(
+                         data0, array, 0
+                     ),
+                     array
+                     ));
+    foreach (data0[i]) begin
+      bit in_last = 0;
+      for (int unsigned slot = 0; slot < passes[$].ntiles; slot++)
+        if (((data0[i] >> 12) & 32'hfff) == passes[$].ty[slot] &&
+            (data0[i] & 32'hfff) == passes[$].tx[slot]) in_last = 1;
+      sk_report::check(in_last, $sformatf("%s: log entry %0d outside the last pass", what, i));
+    end
+    check_partial(layer, 1, passes.size() - 1, what, full);
+    sk_report::check(full >= 1 && full < passes.size(), $sformatf(
+                     "%s: %0d of %0d passes written", what, full, passes.size()));
+    clear_job_state();
+    clean_job("after_third_failure");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // retry_weight_dbe
+  // -------------------------------------------------------------------------
+  // A partial sum flip in the second pass starts a retry. As the sequencer
+  // rewinds, a double error is put in a weight row that the rerun reads, so
+  // the rerun fails again, the k-group's weights are refetched in place and
+  // the third run completes the job exactly.
+  task retry_weight_dbe();
+    sk_layer         layer;
+    sk_pass_t        passes      [$];
+    sk_fault_site    site;
+    sk_fault_site    weight;
+    string           what;
+    int              bits        [$];
+    int unsigned     array;
+    int unsigned     bit_index;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     corrected;
+    int unsigned     data0       [$];
+    int unsigned     kb;
+    int unsigned     cb;
+    int unsigned     row;
+    longint unsigned wt_bytes;
+    longint unsigned bound;
+    bit              weight_done;
+    bit              ended;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(80, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    layer = make_layer("wt_during_retry", 1, 8, 16, 20, 20, 1);
+    layer_passes(layer, passes);
+    site = random_psum(array, bit_index);
+    kb   = $urandom_range(0, layer.kb_count - 1);
+    cb   = $urandom_range(0, layer.cb_count - 1);
+    row  = (kb * layer.cb_count + cb) * 8 + $urandom_range(0, 7);
+    bit_pair(64, bits);
+    weight = sk_fault::ram_word(SK_SITE_WT, 0, 0, int'(row), bits);
+    what   = $sformatf("%s, then %s, in %s", site.describe(), weight.describe(), layer.name);
+    bound  = job_bound(layer);
+
+    env.read(sk_reg::job_count, count_before);
+    retry_flips = 0;
+    weight_done = 0;
+    fault.armed = 1;
+    fork
+      begin
+        bit done;
+        fault.wait_passes(1, bound, done);
+        if (done) fault.deposit_when_busy(site, 4, bound, done);
+        if (done) retry_flips++;
+        if (done) wait_rewind(bound, done);
+        if (done) begin
+          fault.flip(weight);
+          weight_done = 1;
+        end
+      end
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    if (!ended) return;
+
+    sk_report::check(retry_flips == 1 && weight_done, $sformatf(
+                     "%s: the deposits did not both fire", what));
+    check_end(what, sk_reg::result_ok, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    env.read(sk_reg::corr_count, corrected);
+    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                     "%s: SUSPECT 0x%08h after two recovered failures", what, suspect));
+    sk_report::check(corrected == 0, $sformatf("%s: CORR_COUNT %0d", what, corrected));
+
+    // one lane failure and one weight double error, each logged
+    retry_log(what, data0);
+    sk_report::check(log_count(data0, array, 0) >= 1, $sformatf(
+                     "%s: no lane failure of array %0d logged", what, array));
+    sk_report::check(log_count(data0, 18, 5) >= 1, $sformatf(
+                     "%s: no weight double error logged", what));
+
+    // the k-group's weights were read twice
+    wt_bytes = 0;
+    foreach (env.mem.ar_log[i]) begin
+      if (env.mem.ar_log[i].addr >= layer.wt_addr &&
+          env.mem.ar_log[i].addr < layer.wt_addr + 40'(layer.wt.size()))
+        wt_bytes += 32 * (longint'(env.mem.ar_log[i].len) + 1);
+    end
+    sk_report::note($sformatf("%s: %0d weight bytes read for %0d bytes of weights", what,
+                              wt_bytes, layer.wt.size()));
+    sk_report::check(wt_bytes >= 2 * longint'(layer.wt.size()), $sformatf(
+                     "%s: weights not refetched (%0d bytes read)", what, wt_bytes));
+    env.check_job(layer);
+    clear_job_state();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // retry_stages
+  // -------------------------------------------------------------------------
+  // One transient per stage of a pass on a 12x12x64 to 64 layer (one region,
+  // five passes of 512 array cycles), and one activation double error that
+  // needs a refetch. Each job must be exact, and its cycle count against a
+  // clean run of the same layer is printed and held to two passes plus one
+  // refetch. The memory never stalls, so only the fault changes the count.
+  task retry_stages();
+    sk_layer         layer;
+    sk_pass_t        passes      [$];
+    string           stages      [4] = '{"v_fill", "accumulate", "drain", "act_refetch"};
+    int unsigned     clean_cycles;
+    int unsigned     job_cycles;
+    int unsigned     count_before;
+    int unsigned     pass_cycles;
+    int unsigned     refetch_cycles;
+    int unsigned     data0       [$];
+    int unsigned     suspect;
+    int unsigned     sources     [4] = '{22, 0, 20, 16};
+    int unsigned     kinds       [4] = '{2, 0, 5, 5};
+    longint          added;
+    longint unsigned bound;
+    bit              ended;
+
+    fault_setup();
+    env.mem.read_latency  = 40;
+    env.mem.write_latency = 40;
+    env.mem.set_backpressure(100, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    // clean run
+    layer = make_layer("stages_clean", 1, 12, 12, 64, 64, 0);
+    layer_passes(layer, passes);
+    pass_cycles    = 8 * layer.cb_count * group_kbs(layer.cb_count);
+    refetch_cycles = env.mem.read_latency + 16 * ((layer.c + 31) / 32) + 16;
+    env.read(sk_reg::job_count, count_before);
+    start_job(layer);
+    wait_end(layer.name, job_bound(layer), ended);
+    if (!ended) return;
+    check_end(layer.name, sk_reg::result_ok, 0, count_before);
+    env.check_job(layer);
+    env.read(sk_reg::job_cycles, clean_cycles);
+    clear_job_state();
+    $display("MEASURE retry_stages clean job %0d cycles, %0d passes of %0d array cycles",
+             clean_cycles, passes.size(), pass_cycles);
+
+    foreach (stages[s]) begin
+      string        what;
+      sk_fault_site site;
+      int unsigned  array;
+      int unsigned  bit_index;
+
+      layer = make_layer($sformatf("stage_%s", stages[s]), 1, 12, 12, 64, 64, 0);
+      what  = $sformatf("%s transient in %s", stages[s], layer.name);
+      bound = job_bound(layer);
+      env.read(sk_reg::job_count, count_before);
+      retry_flips = 0;
+      fault.armed = 1;
+      case (s)
+        // a V bit of the word written for one array and channel, once two
+        // passes have accumulated
+        0: begin
+          int unsigned word_bits = 96;  // one array's V word: 8 channels of 12 bits
+          bit_index = $urandom_range(0, 15) * word_bits + $urandom_range(0, 7) * 12 +
+                      $urandom_range(0, 10);
+          fork
+            begin
+              bit done;
+              fault.wait_passes(1, bound, done);
+              if (done) flip_v_write(bit_index, bound, done);
+              if (done) retry_flips++;
+            end
+          join_none
+        end
+
+        // a partial sum in the third pass
+        1: begin
+          site = random_psum(array, bit_index);
+          sources[1] = array;
+          fork
+            begin
+              bit done;
+              fault.wait_passes(2, bound, done);
+              if (done) fault.deposit_when_busy(site, 4, bound, done);
+              if (done) retry_flips++;
+            end
+          join_none
+        end
+
+        // a staging word of the third pass, before its check
+        2: begin
+          int bits[$];
+          int unsigned slot = $urandom_range(0, 7);
+          int unsigned kb = $urandom_range(0, 7);
+          bit_pair(64, bits);
+          site = sk_fault::ram_word(SK_SITE_STG, 0, -1, int'(slot * 8 + kb), bits);
+          fork
+            begin
+              bit done;
+              fault.deposit_after(site, 1, 3, bound, done);
+              if (done) retry_flips++;
+            end
+          join_none
+        end
+
+        // an activation word read by the last pass, after the region fill
+        default: begin
+          int bits[$];
+          int unsigned width;
+          int unsigned height;
+          int unsigned bank_cols;
+          int unsigned cb = $urandom_range(0, layer.cb_count - 1);
+          int unsigned ly = $urandom_range(9, 12);
+          int unsigned lx = $urandom_range(1, 12);
+          region_shape(layer.cb_count, width, height, bank_cols);
+          bit_pair(72, bits);
+          site = sk_fault::ram_word(
+              SK_SITE_ACT,
+              int'(4 * (ly % 4) + (lx + cb) % 4),
+              -1,
+              int'(((ly / 4) * bank_cols + lx / 4) * layer.cb_count + cb),
+              bits
+          );
+          fork
+            begin
+              bit done;
+              fault.deposit_after(site, 1, 1, bound, done);
+              if (done) retry_flips++;
+            end
+          join_none
+        end
+      endcase
+
+      start_job(layer);
+      retry_wait(what, layer, ended);
+      if (!ended) return;
+      sk_report::check(retry_flips == 1, $sformatf("%s: the deposit never fired", what));
+      check_end(what, sk_reg::result_ok, 0, count_before);
+      env.read(sk_reg::suspect, suspect);
+      sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                       "%s: SUSPECT 0x%08h after a transient", what, suspect));
+      retry_log(what, data0);
+      sk_report::check(log_count(data0, sources[s], kinds[s]) >= 1, $sformatf(
+                       "%s: no log entry with source %0d and kind %0d", what, sources[s], kinds[s]));
+      env.check_job(layer);
+      env.read(sk_reg::job_cycles, job_cycles);
+      clear_job_state();
+
+      added = longint'(job_cycles) - longint'(clean_cycles);
+      bound = 2 * pass_cycles + refetch_cycles;
+      $display("MEASURE retry_stages %s: %0d cycles, %0d added (limit %0d: two passes of %0d and one refetch of %0d)",
+               stages[s], job_cycles, added, bound, pass_cycles, refetch_cycles);
+      sk_report::check(added <= longint'(bound), $sformatf(
+                       "%s: %0d cycles added, above %0d", what, added, bound));
+    end
+  endtask

@@ -27,8 +27,11 @@ and one level interrupt reports completion and errors.
 - SECDED on every scratchpad word, checksum column per array with the lane
   relation checked on every accumulator write and in the drain, per-channel V
   parity along every row, input-transform and full-width output-transform
-  checks, and an update count per accumulator word. A detected fault that is
-  not corrected stops the job with status FAULT.
+  checks, and an update count per accumulator word.
+- Tile-pass retry: a detected fault that is not corrected reruns the
+  uncommitted passes from the commit point, after an in-place refetch for a
+  double error in the activation, weight or parameter RAM. The third failure
+  of one pass stops the job with status FAULT and its source as suspect.
 - Descriptor ring with checks, status codes, error log, interrupt, and job and
   busy cycle counters. The register map is in `include/sk_regs.h`.
 
@@ -39,6 +42,7 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,655 cycles) | `make test` (`dense_target`) |
+| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 691, 314, 912 and 931 | `make test` (`retry_stages`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 
