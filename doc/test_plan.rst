@@ -48,11 +48,13 @@ dv/unit/secded                         Every single flip corrected, double flips
 dv/unit/xform                          V fill against a reference transform, padding
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and
-                                       firing on forced flips
+                                       firing on forced flips, the slot named with
+                                       every returned activation read
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column
-                                       0 included), partial sums and weights
+                                       0 included), partial sums and weights, the
+                                       pass tag of every report
 =====================================  ===============================================
 
 2.3 Top-level tests
