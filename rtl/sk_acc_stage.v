@@ -11,6 +11,7 @@ module sk_acc_stage (
     issue_last,
     issue_half,
     issue_pass,
+    issue_par,
     lanes,
     acc_rd_en,
     acc_rd_half,
@@ -25,7 +26,10 @@ module sk_acc_stage (
     lane_fail,
     lane_syndrome,
     lane_slot,
-    lane_pass
+    lane_pass,
+    tag_fail,
+    tag_fail_slot,
+    tag_fail_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
@@ -52,6 +56,7 @@ module sk_acc_stage (
   input wire issue_last;
   input wire issue_half;
   input wire [SK_PASS_W-1:0] issue_pass;
+  input wire issue_par;
   input wire [SK_NARR*LANES_W-1:0] lanes;
   output wire acc_rd_en;
   output wire acc_rd_half;
@@ -67,6 +72,9 @@ module sk_acc_stage (
   output wire [SK_NARR*SK_ACC_W-1:0] lane_syndrome;
   output wire [SK_SLOT_W-1:0] lane_slot;
   output wire [SK_PASS_W-1:0] lane_pass;
+  output wire [2:0] tag_fail;
+  output wire [SK_SLOT_W-1:0] tag_fail_slot;
+  output wire [SK_PASS_W-1:0] tag_fail_pass;
 
   genvar p;
   genvar l;
@@ -79,6 +87,7 @@ module sk_acc_stage (
   reg [  TAG_STAGES:1] tag_first_reg;
   reg [  TAG_STAGES:1] tag_last_reg;
   reg [  TAG_STAGES:1] tag_half_reg;
+  reg [  TAG_STAGES:1] tag_par_reg;
   reg [SK_ACCB_AW-1:0] tag_addr_reg  [1:TAG_STAGES];
   reg [ SK_PASS_W-1:0] tag_pass_reg  [1:TAG_STAGES];
 
@@ -103,12 +112,14 @@ module sk_acc_stage (
     tag_first_reg[1] <= issue_first;
     tag_last_reg[1]  <= issue_last;
     tag_half_reg[1]  <= issue_half;
+    tag_par_reg[1]   <= issue_par;
     tag_addr_reg[1]  <= {issue_slot, issue_kb};
     tag_pass_reg[1]  <= issue_pass;
     for (stage = 2; stage <= TAG_STAGES; stage = stage + 1) begin
       tag_first_reg[stage] <= tag_first_reg[stage-1];
       tag_last_reg[stage]  <= tag_last_reg[stage-1];
       tag_half_reg[stage]  <= tag_half_reg[stage-1];
+      tag_par_reg[stage]   <= tag_par_reg[stage-1];
       tag_addr_reg[stage]  <= tag_addr_reg[stage-1];
       tag_pass_reg[stage]  <= tag_pass_reg[stage-1];
     end
@@ -128,6 +139,7 @@ module sk_acc_stage (
   reg                   wr_half_reg;
   reg  [SK_ACCB_AW-1:0] wr_addr_reg;
   reg  [ SK_PASS_W-1:0] wr_pass_reg;
+  reg                   wr_par_reg;
   reg                   pass_done_reg;
 
   assign add_valid = tag_valid_reg[TAG_STAGES];
@@ -147,12 +159,63 @@ module sk_acc_stage (
     wr_half_reg <= tag_half_reg[TAG_STAGES];
     wr_addr_reg <= tag_addr_reg[TAG_STAGES];
     wr_pass_reg <= tag_pass_reg[TAG_STAGES];
+    wr_par_reg  <= ^{tag_half_reg[TAG_STAGES], tag_addr_reg[TAG_STAGES], tag_pass_reg[TAG_STAGES]};
   end
 
   assign acc_wr_en   = wr_en_reg;
   assign acc_wr_half = wr_half_reg;
   assign acc_wr_addr = wr_addr_reg;
   assign pass_done   = pass_done_reg;
+
+  // ===========================================================================
+  // Tag parity checks
+  // ===========================================================================
+  // The tag is checked where the read request uses it, where the add uses
+  // its first flag, and on the write register, whose own parity is formed
+  // from the add stage's checked tag. A failure names the oldest failing
+  // item's slot and pass, read from the tag itself.
+  wire read_tag_fail = tag_valid_reg[1] & (^{
+    tag_par_reg[1], tag_first_reg[1], tag_last_reg[1], tag_half_reg[1], tag_addr_reg[1],
+    tag_pass_reg[1]
+  });
+  wire add_tag_fail = add_valid & (^{
+    tag_par_reg[TAG_STAGES],
+    tag_first_reg[TAG_STAGES],
+    tag_last_reg[TAG_STAGES],
+    tag_half_reg[TAG_STAGES],
+    tag_addr_reg[TAG_STAGES],
+    tag_pass_reg[TAG_STAGES]
+  });
+  wire write_tag_fail = wr_en_reg & (^{wr_par_reg, wr_half_reg, wr_addr_reg, wr_pass_reg});
+
+  reg [2:0] tag_fail_reg;
+  reg [SK_SLOT_W-1:0] tag_fail_slot_reg;
+  reg [SK_PASS_W-1:0] tag_fail_pass_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_fail_reg <= 3'b000;
+    end else begin
+      tag_fail_reg <= {write_tag_fail, add_tag_fail, read_tag_fail};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_tag_fail) begin
+      tag_fail_slot_reg <= wr_addr_reg[SK_ACCB_AW-1:KB_W];
+      tag_fail_pass_reg <= wr_pass_reg;
+    end else if (add_tag_fail) begin
+      tag_fail_slot_reg <= tag_addr_reg[TAG_STAGES][SK_ACCB_AW-1:KB_W];
+      tag_fail_pass_reg <= tag_pass_reg[TAG_STAGES];
+    end else begin
+      tag_fail_slot_reg <= tag_addr_reg[1][SK_ACCB_AW-1:KB_W];
+      tag_fail_pass_reg <= tag_pass_reg[1];
+    end
+  end
+
+  assign tag_fail      = tag_fail_reg;
+  assign tag_fail_slot = tag_fail_slot_reg;
+  assign tag_fail_pass = tag_fail_pass_reg;
 
   // ===========================================================================
   // Check tags

@@ -94,6 +94,7 @@ module sk_cluster (
   reg [  ISSUE_LAT:1] tag_first_reg;
   reg [  ISSUE_LAT:1] tag_last_reg;
   reg [  ISSUE_LAT:1] tag_half_reg;
+  reg [  ISSUE_LAT:1] tag_par_reg;
   reg [     KB_W-1:0] tag_kb_reg    [1:ISSUE_LAT];
   reg [SK_SLOT_W-1:0] tag_slot_reg  [ 1:VPAR_LAT];
   reg [SK_PASS_W-1:0] tag_pass_reg  [ 1:VPAR_LAT];
@@ -111,17 +112,23 @@ module sk_cluster (
     end
   end
 
+  // The tag parity is formed here from the issue and checked in the
+  // accumulate stage, where the tag is used
+  wire tag_par_in = ^{cl_in_first, cl_in_last, cl_in_acc_half, cl_in_slot, cl_in_kb, cl_in_pass};
+
   always @(posedge clk) begin : tag_shift
     integer stage;
 
     tag_first_reg[1] <= cl_in_first;
     tag_last_reg[1]  <= cl_in_last;
     tag_half_reg[1]  <= cl_in_acc_half;
+    tag_par_reg[1]   <= tag_par_in;
     tag_kb_reg[1]    <= cl_in_kb;
     for (stage = 2; stage <= ISSUE_LAT; stage = stage + 1) begin
       tag_first_reg[stage] <= tag_first_reg[stage-1];
       tag_last_reg[stage]  <= tag_last_reg[stage-1];
       tag_half_reg[stage]  <= tag_half_reg[stage-1];
+      tag_par_reg[stage]   <= tag_par_reg[stage-1];
       tag_kb_reg[stage]    <= tag_kb_reg[stage-1];
     end
   end
@@ -168,6 +175,9 @@ module sk_cluster (
   wire [SK_NARR*SK_ACC_W-1:0] lane_syndrome;
   wire [       SK_SLOT_W-1:0] lane_slot;
   wire [       SK_PASS_W-1:0] lane_pass;
+  wire [                 2:0] tag_fail;
+  wire [       SK_SLOT_W-1:0] tag_fail_slot;
+  wire [       SK_PASS_W-1:0] tag_fail_pass;
 
   sk_acc_stage u_acc_stage (
       .clk          (clk),
@@ -179,6 +189,7 @@ module sk_cluster (
       .issue_last   (tag_last_reg[ISSUE_LAT]),
       .issue_half   (tag_half_reg[ISSUE_LAT]),
       .issue_pass   (tag_pass_reg[ISSUE_LAT]),
+      .issue_par    (tag_par_reg[ISSUE_LAT]),
       .lanes        (lanes),
       .acc_rd_en    (acc_rd_en),
       .acc_rd_half  (acc_rd_half),
@@ -193,15 +204,19 @@ module sk_cluster (
       .lane_fail    (lane_fail),
       .lane_syndrome(lane_syndrome),
       .lane_slot    (lane_slot),
-      .lane_pass    (lane_pass)
+      .lane_pass    (lane_pass),
+      .tag_fail     (tag_fail),
+      .tag_fail_slot(tag_fail_slot),
+      .tag_fail_pass(tag_fail_pass)
   );
 
   // ===========================================================================
   // Fault report
   // ===========================================================================
-  // One report per cycle. Lane failures belong to older items than parity
-  // failures in the same cycle and win, and the lowest array wins within a
-  // kind. The V parity syndrome is the mask of failing channels.
+  // One report per cycle. Lane failures belong to older items than tag and V
+  // parity failures in the same cycle and win, then tag failures, and the
+  // lowest array wins within a kind. The V parity syndrome is the mask of
+  // failing channels, and the tag syndrome the mask of failing tag checks.
   reg                 err_valid_reg;
   reg [ SK_SRC_W-1:0] err_src_reg;
   reg [SK_KIND_W-1:0] err_kind_reg;
@@ -235,6 +250,15 @@ module sk_cluster (
         err_syndrome_next = {{(32 - SK_NROW) {1'b0}}, vpar_fail[array*SK_NROW+:SK_NROW]};
         err_pass_next     = tag_pass_reg[VPAR_LAT];
       end
+    end
+
+    if (|tag_fail) begin
+      err_valid_next    = 1'b1;
+      err_src_next      = SK_SRC_ACC_TAG;
+      err_kind_next     = SK_KIND_ADDR;
+      err_slot_next     = tag_fail_slot;
+      err_syndrome_next = {29'd0, tag_fail};
+      err_pass_next     = tag_fail_pass;
     end
 
     for (array = SK_NARR - 1; array >= 0; array = array - 1) begin

@@ -70,6 +70,7 @@ localparam integer SK_SPAD_WR_LAT = 2;  // request to visible for a read request
 localparam integer SK_ACT_BANKS = 16;
 localparam integer SK_ACT_AW = 10;
 localparam integer SK_ACT_DW = 64;
+localparam integer SK_ACT_CW = SK_ACT_DW + 8;  // one SECDED codeword
 
 // V buffer: 16 arrays x 2 halves, 8 x (V + parity) per word
 localparam integer SK_VE_W = SK_V_W + 1;  // V with its parity bit
@@ -79,6 +80,9 @@ localparam integer SK_VB_DW = SK_NROW * SK_VE_W;  // 96
 // Dense weight store: 2 halves x 512 rows, 8 filters x 9 taps per row
 localparam integer SK_WT_AW = 9;
 localparam integer SK_WT_DW = SK_NCOL * 9 * SK_D_W;  // 576
+localparam integer SK_WT_LANE_DW = 64;  // data bits of one codeword
+localparam integer SK_WT_LANE_CW = SK_WT_LANE_DW + 8;
+localparam integer SK_WT_CW = (SK_WT_DW / SK_WT_LANE_DW) * SK_WT_LANE_CW;  // 648
 
 // Parameters: 2 halves x 8 words, 8 channels of {shift, mult, bias} per word
 localparam integer SK_PAR_AW = 3;
@@ -88,6 +92,9 @@ localparam integer SK_PAR_DW = SK_NCOL * SK_PARAM_W;  // 560
 localparam integer SK_ACCB_AW = 6;  // slot x 8 + kb_local
 localparam integer SK_CNT_W = 9;  // update count, 0 to 256
 localparam integer SK_ACCB_DW = SK_NLANE * SK_ACC_W + SK_CNT_W;  // 297
+localparam integer SK_ACC_LANE_CW = SK_ACC_W + 7;
+localparam integer SK_CNT_CW = SK_CNT_W + 5;
+localparam integer SK_ACCB_CW = SK_NLANE * SK_ACC_LANE_CW + SK_CNT_CW;  // 365
 
 // Staging: 2 halves x 256 words; a 3x3 word is 4 pixels x 8 channels
 localparam integer SK_STG_AW = 8;
@@ -140,6 +147,7 @@ localparam [4:0] SK_SRC_PAR_RAM = 5'd21;
 localparam [4:0] SK_SRC_IN_XFORM = 5'd22;
 localparam [4:0] SK_SRC_OUT_XFORM = 5'd23;
 localparam [4:0] SK_SRC_BUS = 5'd24;
+localparam [4:0] SK_SRC_ACC_TAG = 5'd25;  // accumulate address and tags
 
 localparam integer SK_KIND_W = 3;
 localparam [2:0] SK_KIND_LANE = 3'd0;
@@ -149,6 +157,7 @@ localparam [2:0] SK_KIND_OUT_SUM = 3'd3;
 localparam [2:0] SK_KIND_COUNT = 3'd4;
 localparam [2:0] SK_KIND_RAM_DBE = 3'd5;
 localparam [2:0] SK_KIND_BUS = 3'd6;
+localparam [2:0] SK_KIND_ADDR = 3'd7;  // address or tag parity
 
 // ===========================================================================
 // Region shapes (tiles wide x tiles high)

@@ -4,6 +4,7 @@ rtl/sk_ram_1rw.v
 rtl/sk_ram_1r1w.v
 rtl/sk_secded_enc.v
 rtl/sk_secded_dec.v
+rtl/sk_secded_word.v
 rtl/sk_fifo.v
 rtl/sk_acc_stage.v
 rtl/sk_array.v

@@ -60,7 +60,7 @@ module sk_out (
   output wire dacc_rd_en;
   output wire dacc_rd_half;
   output wire [SK_ACCB_AW-1:0] dacc_rd_addr;
-  input wire [SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  input wire [SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
   output wire par_rd_en;
   output wire par_rd_half;
   output wire [SK_PAR_AW-1:0] par_rd_addr;
@@ -369,8 +369,13 @@ module sk_out (
   endgenerate
 
   // =========================================================================
-  // Output transform
+  // Accumulator word decode
   // =========================================================================
+  // The scratchpad passes the codeword on, and each word is decoded here,
+  // where the output transform and the drain checks part. Each side then
+  // registers its own copy, so no register holds decoded data that feeds
+  // both.
+  wire [SK_NARR*SK_ACCB_DW-1:0] acc_words;
   wire [M_W-1:0] acc_lanes;
 
   genvar p;
@@ -378,12 +383,27 @@ module sk_out (
 
   generate
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
+      sk_secded_word #(
+          .LANES  (SK_NLANE),
+          .LANE_DW(SK_ACC_W),
+          .TAIL_DW(SK_CNT_W),
+          .DW     (SK_ACCB_DW),
+          .CW     (SK_ACCB_CW)
+      ) u_dec (
+          .code(dacc_rd_data[p*SK_ACCB_CW+:SK_ACCB_CW]),
+          .data(acc_words[p*SK_ACCB_DW+:SK_ACCB_DW])
+      );
+
       for (l = 0; l < SK_NCOL; l = l + 1) begin : g_lane
         assign acc_lanes[(p*SK_NCOL+l)*SK_ACC_W+:SK_ACC_W] =
-            dacc_rd_data[p*SK_ACCB_DW+l*SK_ACC_W+:SK_ACC_W];
+            acc_words[p*SK_ACCB_DW+l*SK_ACC_W+:SK_ACC_W];
       end
     end
   endgenerate
+
+  // =========================================================================
+  // Output transform
+  // =========================================================================
 
   wire                     xf_y_valid;
   wire                     xf_y_row;
@@ -538,7 +558,7 @@ module sk_out (
       .cnt_expect  (cnt_expect_reg),
       .in_valid    (acc_capture),
       .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
-      .in_word     (dacc_rd_data),
+      .in_word     (acc_words),
       .y_valid     (xf_y_valid),
       .y_row       (xf_y_row),
       .y_data      (xf_y_data),

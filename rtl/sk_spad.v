@@ -82,7 +82,7 @@ module sk_spad (
   input wire [SK_ACT_BANKS-1:0] act_rd_en;
   input wire act_rd_half;
   input wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
-  output wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  output wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_data;
 
   // V buffer
   input wire vb_wr_en;
@@ -102,7 +102,7 @@ module sk_spad (
   input wire wt_rd_en;
   input wire wt_rd_half;
   input wire [SK_WT_AW-1:0] wt_rd_row;
-  output wire [SK_WT_DW-1:0] wt_rd_data;
+  output wire [SK_WT_CW-1:0] wt_rd_data;
 
   // Parameters
   input wire par_wr_en;
@@ -126,7 +126,7 @@ module sk_spad (
   input wire dacc_rd_en;
   input wire dacc_rd_half;
   input wire [SK_ACCB_AW-1:0] dacc_rd_addr;
-  output wire [SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  output wire [SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
 
   // Staging
   input wire stg_wr_en;
@@ -257,7 +257,9 @@ module sk_spad (
           .CW       (ACT_CW),
           .NCODE    (1),
           .AW       (SK_ACT_AW),
-          .ZERO_IDLE(1)
+          .ZERO_IDLE(1),
+          .CODE_OUT (1),
+          .OUT_W    (ACT_CW)
       ) u_port (
           .clk     (clk),
           .rst     (rst),
@@ -268,7 +270,7 @@ module sk_spad (
           .dec_dbe (act_dec_dbe[b]),
           .dec_half(act_dec_half[b]),
           .dec_addr(act_dec_addr[b*SK_ACT_AW+:SK_ACT_AW]),
-          .data    (act_rd_data[b*SK_ACT_DW+:SK_ACT_DW]),
+          .data    (act_rd_data[b*ACT_CW+:ACT_CW]),
           .sbe     (act_sbe[b]),
           .dbe     (port_dbe_unused)
       );
@@ -374,7 +376,9 @@ module sk_spad (
       .CW       (WT_CW),
       .NCODE    (WT_LANES),
       .AW       (SK_WT_AW),
-      .ZERO_IDLE(0)
+      .ZERO_IDLE(0),
+      .CODE_OUT (1),
+      .OUT_W    (WT_CW)
   ) u_wt_port (
       .clk     (clk),
       .rst     (rst),
@@ -525,7 +529,9 @@ module sk_spad (
           .CW       (ACC_CW),
           .NCODE    (ACC_CODES),
           .AW       (SK_ACCB_AW),
-          .ZERO_IDLE(0)
+          .ZERO_IDLE(0),
+          .CODE_OUT (1),
+          .OUT_W    (ACC_CW)
       ) u_dacc_port (
           .clk     (clk),
           .rst     (rst),
@@ -536,7 +542,7 @@ module sk_spad (
           .dec_dbe (dacc_dec_dbe[b*ACC_CODES+:ACC_CODES]),
           .dec_half(dacc_dec_half[b]),
           .dec_addr(dacc_dec_addr[b*SK_ACCB_AW+:SK_ACCB_AW]),
-          .data    (dacc_rd_data[b*SK_ACCB_DW+:SK_ACCB_DW]),
+          .data    (dacc_rd_data[b*ACC_CW+:ACC_CW]),
           .sbe     (dacc_sbe[b*ACC_CODES+:ACC_CODES]),
           .dbe     (dacc_dbe_unused)
       );

@@ -10,7 +10,10 @@ module sk_spad_port #(
     parameter integer NCODE = 1,
     parameter integer AW = 10,
     // Data reads zero after a cycle without a request, instead of holding
-    parameter integer ZERO_IDLE = 0
+    parameter integer ZERO_IDLE = 0,
+    // Data is the codeword, for a reader that decodes its own copy
+    parameter integer CODE_OUT = 0,
+    parameter integer OUT_W = DW
 ) (
     input  wire             clk,
     input  wire             rst,
@@ -22,7 +25,7 @@ module sk_spad_port #(
     output wire [NCODE-1:0] dec_dbe,
     output wire             dec_half,
     output wire [   AW-1:0] dec_addr,
-    output wire [   DW-1:0] data,
+    output wire [OUT_W-1:0] data,
     output wire [NCODE-1:0] sbe,
     output wire             dbe
 );
@@ -67,7 +70,10 @@ module sk_spad_port #(
   // Decode stage
   // =========================================================================
   wire [   CW-1:0] raw = half_d1_reg ? code[CW+:CW] : code[0+:CW];
+  // Corrected data is not used where the port passes the codeword on
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [   DW-1:0] fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NCODE-1:0] single;
   wire [NCODE-1:0] double;
 
@@ -105,19 +111,27 @@ module sk_spad_port #(
   // =========================================================================
   // Output registers
   // =========================================================================
-  reg [   DW-1:0] data_reg;
-  reg [NCODE-1:0] sbe_reg;
-  reg             dbe_reg;
+  reg  [OUT_W-1:0] data_reg;
+  reg  [NCODE-1:0] sbe_reg;
+  reg              dbe_reg;
+  wire [OUT_W-1:0] out_next;
 
+  // The codeword of zero data is zero, so an idle codeword decodes to zero
   generate
+    if (CODE_OUT != 0) begin : g_code_out
+      assign out_next = raw;
+    end else begin : g_data_out
+      assign out_next = fixed;
+    end
+
     if (ZERO_IDLE != 0) begin : g_zero_idle
       always @(posedge clk) begin
-        if (en_d1_reg) data_reg <= fixed;
-        else data_reg <= {DW{1'b0}};
+        if (en_d1_reg) data_reg <= out_next;
+        else data_reg <= {OUT_W{1'b0}};
       end
     end else begin : g_hold_idle
       always @(posedge clk) begin
-        if (en_d1_reg) data_reg <= fixed;
+        if (en_d1_reg) data_reg <= out_next;
       end
     end
   endgenerate

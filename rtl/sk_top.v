@@ -220,7 +220,7 @@ module sk_top #(
   wire                              wt_rd_en;
   wire                              wt_rd_half;
   wire [              SK_WT_AW-1:0] wt_rd_row;
-  wire [              SK_WT_DW-1:0] wt_rd_data;
+  wire [              SK_WT_CW-1:0] wt_rd_data;
   wire                              wx_valid;
   wire [                       2:0] wx_row;
   wire                              wrow_valid;
@@ -264,7 +264,7 @@ module sk_top #(
   wire [          SK_ACT_BANKS-1:0] act_rd_en;
   wire                              act_rd_half;
   wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
-  wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_data;
   wire                              vb_wr_en;
   wire                              vb_wr_half;
   wire [              SK_VB_AW-1:0] vb_wr_addr;
@@ -292,7 +292,7 @@ module sk_top #(
   wire                              dacc_rd_en;
   wire                              dacc_rd_half;
   wire [            SK_ACCB_AW-1:0] dacc_rd_addr;
-  wire [    SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  wire [    SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
   wire                              stg_wr_en;
   wire                              stg_wr_half;
   wire [             SK_STG_AW-1:0] stg_wr_addr;

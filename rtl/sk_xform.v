@@ -76,7 +76,7 @@ module sk_xform (
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
   output wire act_rd_half;
   output wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
-  input wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  input wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_data;
   output wire [SK_SLOT_W-1:0] act_rd_slot;
 
   // V buffer writes
@@ -88,7 +88,7 @@ module sk_xform (
   // Weight rows
   input wire wx_valid;
   input wire [2:0] wx_row;
-  input wire [SK_WT_DW-1:0] wt_rd_data;
+  input wire [SK_WT_CW-1:0] wt_rd_data;
   output wire wrow_valid;
   output wire [2:0] wrow_idx;
   output wire [SK_NARR*SK_NCOL*SK_U_W-1:0] wrow_u;
@@ -134,12 +134,12 @@ module sk_xform (
       .vb_wr_addr     (vb_wr_addr),
       .vb_wr_data     (vb_wr_data),
       .xf_err_valid   (xf_err_valid),
+      .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
       .xf_err_syndrome(xf_err_syndrome)
   );
 
-  assign xf_err_src  = SK_SRC_IN_XFORM;
-  assign xf_err_kind = SK_KIND_IN_SUM;
+  assign xf_err_src = SK_SRC_IN_XFORM;
 
   // =========================================================================
   // Dense weight transform

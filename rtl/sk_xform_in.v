@@ -31,6 +31,7 @@ module sk_xform_in (
     vb_wr_addr,
     vb_wr_data,
     xf_err_valid,
+    xf_err_kind,
     xf_err_slot,
     xf_err_syndrome
 );
@@ -47,6 +48,7 @@ module sk_xform_in (
   localparam integer GRP_W = TILE_OFF_W;  // 4-pixel group of a local pixel, 0 to 4
   localparam integer AW = SK_ACT_AW;
   localparam integer DW = SK_ACT_DW;
+  localparam integer CW = SK_ACT_CW;
 
   // Arithmetic widths
   localparam integer ROWT_W = SK_D_W + 1;  // B^T d
@@ -63,6 +65,7 @@ module sk_xform_in (
 
   // Pipeline stages, counted from the issue counters
   localparam integer ST_GRID = 2;
+  localparam integer ST_REQ = 3;
   localparam integer ST_RET = 5;
   localparam integer ST_WR = 8;
   localparam integer ST_VSUM = 10;
@@ -95,7 +98,7 @@ module sk_xform_in (
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
   output wire act_rd_half;
   output wire [SK_ACT_BANKS*AW-1:0] act_rd_addr;
-  input wire [SK_ACT_BANKS*DW-1:0] act_rd_data;
+  input wire [SK_ACT_BANKS*CW-1:0] act_rd_data;
   output wire [SK_SLOT_W-1:0] act_rd_slot;
 
   output wire vb_wr_en;
@@ -104,6 +107,7 @@ module sk_xform_in (
   output wire [SK_NARR*SK_VB_DW-1:0] vb_wr_data;
 
   output wire xf_err_valid;
+  output wire [SK_KIND_W-1:0] xf_err_kind;
   output wire [SK_SLOT_W-1:0] xf_err_slot;
   output wire [31:0] xf_err_syndrome;
 
@@ -134,10 +138,14 @@ module sk_xform_in (
   reg [SK_CB_W-1:0] cb0_reg;
   reg [AW-1:0] row_stride_reg;
 
+  reg cmd_par_reg;
+
   reg [NSTAGE:1] valid_pipe_reg;
   reg [NSTAGE:1] last_pipe_reg;
   reg [NSTAGE*SK_SLOT_W-1:0] slot_pipe_reg;
   reg [ST_WR*CBL_W-1:0] cb_local_pipe_reg;
+  reg [ST_WR:1] v_half_pipe_reg;
+  reg [ST_WR:1] v_addr_par_pipe_reg;
 
   wire accept = vf_valid & ready_reg;
   wire cmd_empty = (vf_ntiles == 4'd0) | (vf_ncb == 4'd0);
@@ -196,6 +204,33 @@ module sk_xform_in (
     end
   end
 
+  // The command is held for the whole chunk, and its parity is checked in
+  // every busy cycle, because every address of the chunk comes from it
+  wire cmd_par_next = ^{
+    vf_act_half,
+    vf_v_half,
+    vf_ntiles,
+    vf_ncb,
+    vf_reg_ty0[TILE_OFF_W-1:0],
+    vf_reg_tx0[TILE_OFF_W-1:0],
+    vf_tile_y,
+    vf_tile_x,
+    vf_cb0,
+    row_stride_next
+  };
+  wire cmd_par = ^{
+    act_half_reg,
+    v_half_reg,
+    ntiles_reg,
+    ncb_reg,
+    region_ty0_reg,
+    region_tx0_reg,
+    tile_y_reg,
+    tile_x_reg,
+    cb0_reg,
+    row_stride_reg
+  };
+
   always @(posedge clk) begin
     if (accept) begin
       ntiles_reg     <= vf_ntiles;
@@ -206,21 +241,29 @@ module sk_xform_in (
       tile_x_reg     <= vf_tile_x;
       cb0_reg        <= vf_cb0;
       row_stride_reg <= row_stride_next;
+      cmd_par_reg    <= cmd_par_next;
     end
   end
 
-  // Window tags
+  // Window tags. The V write enable, address and half get their parity
+  // from the issue counters and travel with it to the write.
+  wire v_addr_par_next = ^{issue_reg, cb_local_reg, slot_reg, v_half_reg};
+
   always @(posedge clk) begin
     if (rst) begin
-      valid_pipe_reg    <= {NSTAGE{1'b0}};
-      last_pipe_reg     <= {NSTAGE{1'b0}};
-      slot_pipe_reg     <= {NSTAGE * SK_SLOT_W{1'b0}};
-      cb_local_pipe_reg <= {ST_WR * CBL_W{1'b0}};
+      valid_pipe_reg      <= {NSTAGE{1'b0}};
+      last_pipe_reg       <= {NSTAGE{1'b0}};
+      slot_pipe_reg       <= {NSTAGE * SK_SLOT_W{1'b0}};
+      cb_local_pipe_reg   <= {ST_WR * CBL_W{1'b0}};
+      v_half_pipe_reg     <= {ST_WR{1'b0}};
+      v_addr_par_pipe_reg <= {ST_WR{1'b0}};
     end else begin
-      valid_pipe_reg    <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
-      last_pipe_reg     <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
-      slot_pipe_reg     <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
-      cb_local_pipe_reg <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
+      valid_pipe_reg      <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
+      last_pipe_reg       <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
+      slot_pipe_reg       <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
+      cb_local_pipe_reg   <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
+      v_half_pipe_reg     <= {v_half_pipe_reg[ST_WR-1:1], v_half_reg};
+      v_addr_par_pipe_reg <= {v_addr_par_pipe_reg[ST_WR-1:1], v_addr_par_next};
     end
   end
 
@@ -305,6 +348,7 @@ module sk_xform_in (
   // Bank (r, c) holds window pixel ((r - rot_y) mod 4, (c - rot_x) mod 4).
   reg [SK_ACT_BANKS-1:0] act_rd_en_reg;
   reg [SK_ACT_BANKS*AW-1:0] act_rd_addr_reg;
+  reg [SK_ACT_BANKS-1:0] act_rd_par_reg;
   reg [SK_ACT_BANKS-1:0] req_sum_en_reg;
   reg [SK_ACT_BANKS-1:0] req_sum_neg_reg;
   reg [1:0] req_rot_y_reg;
@@ -314,6 +358,8 @@ module sk_xform_in (
   wire [SK_ACT_BANKS-1:0] bank_en_next;
   wire [SK_ACT_BANKS*AW-1:0] bank_addr_next;
   wire [SK_ACT_BANKS-1:0] bank_neg_next;
+  wire [SK_ACT_BANKS-1:0] bank_par_next;
+  wire [SK_ACT_BANKS-1:0] bank_par_fail;
 
   generate
     for (a = 0; a < WIN; a = a + 1) begin : g_bank_row
@@ -330,6 +376,12 @@ module sk_xform_in (
         assign bank_addr_next[BANK*AW+:AW] = grid_row_off_reg[win_row*AW+:AW] +
             grid_col_off_reg[win_col*AW+:AW];
         assign bank_neg_next[BANK] = (win_row == 2'd3) ^ (win_col == 2'd3);
+
+        // Read request parity, checked as the request leaves for the bank
+        assign bank_par_next[BANK] = ^{bank_en_next[BANK], bank_addr_next[BANK*AW+:AW]};
+        assign bank_par_fail[BANK] = ^{
+          act_rd_par_reg[BANK], act_rd_en_reg[BANK], act_rd_addr_reg[BANK*AW+:AW]
+        };
       end
     end
   endgenerate
@@ -346,6 +398,7 @@ module sk_xform_in (
 
   always @(posedge clk) begin
     act_rd_addr_reg <= bank_addr_next;
+    act_rd_par_reg  <= bank_par_next;
     req_sum_neg_reg <= bank_neg_next;
     req_rot_y_reg   <= grid_rot_y_reg;
     req_rot_x_reg   <= grid_rot_x_reg;
@@ -398,8 +451,27 @@ module sk_xform_in (
   end
 
   // =========================================================================
-  // Stage 6: window unmux and first sum levels
+  // Stage 6: decode, window unmux and first sum levels
   // =========================================================================
+  // The banks return codewords, decoded here where the transform and the sum
+  // check part, so no register holds decoded pixels that feed both.
+  wire [SK_ACT_BANKS*DW-1:0] act_word;
+
+  generate
+    for (a = 0; a < SK_ACT_BANKS; a = a + 1) begin : g_dec
+      sk_secded_word #(
+          .LANES  (1),
+          .LANE_DW(DW),
+          .TAIL_DW(0),
+          .DW     (DW),
+          .CW     (CW)
+      ) u_dec (
+          .code(act_rd_data[a*CW+:CW]),
+          .data(act_word[a*DW+:DW])
+      );
+    end
+  endgenerate
+
   reg [WIN_PIX*DW-1:0] win_reg;
   reg [SK_NROW*WIN*QUAD_W-1:0] dquad_reg;
 
@@ -416,7 +488,7 @@ module sk_xform_in (
         wire [1:0] bank_col = WIN_COL + ret_rot_x_reg;
         wire [3:0] bank = {bank_row, bank_col};
 
-        assign win_next[(a*WIN+b)*DW+:DW] = act_rd_data[bank*DW+:DW] & {DW{ret_xf_en_reg[bank]}};
+        assign win_next[(a*WIN+b)*DW+:DW] = act_word[bank*DW+:DW] & {DW{ret_xf_en_reg[bank]}};
       end
     end
 
@@ -429,7 +501,7 @@ module sk_xform_in (
 
         for (a = 0; a < WIN; a = a + 1) begin : g_term
           localparam integer BANK = k * WIN + a;
-          assign x[a] = (act_rd_data[BANK*DW+j*SK_D_W+:SK_D_W] & {SK_D_W{ret_sum_en_reg[BANK]}}) ^
+          assign x[a] = (act_word[BANK*DW+j*SK_D_W+:SK_D_W] & {SK_D_W{ret_sum_en_reg[BANK]}}) ^
               {SK_D_W{ret_sum_neg_reg[BANK]}};
         end
 
@@ -527,7 +599,7 @@ module sk_xform_in (
   end
 
   assign vb_wr_en = valid_pipe_reg[ST_WR];
-  assign vb_wr_half = v_half_reg;
+  assign vb_wr_half = v_half_pipe_reg[ST_WR];
   assign vb_wr_addr = {
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W], slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W]
   };
@@ -583,10 +655,78 @@ module sk_xform_in (
   end
 
   // =========================================================================
+  // Address checks
+  // =========================================================================
+  // The read requests, the V write and the held command are checked by
+  // parity, and the V writes of a chunk are counted against its window count
+  // to catch a disturbed issue counter.
+  reg [SK_ACT_BANKS-1:0] req_fail_reg;
+  reg [SK_SLOT_W-1:0] req_fail_slot_reg;
+  reg v_addr_fail_reg;
+  reg v_count_fail_reg;
+  reg cmd_fail_reg;
+  reg cmd_seen_reg;
+  reg [SK_SLOT_W-1:0] v_fail_slot_reg;
+  reg [6:0] v_count_reg;
+
+  wire [6:0] v_count_expect = {3'd0, ntiles_reg} * {3'd0, ncb_reg};
+  wire v_last_write = vb_wr_en & last_pipe_reg[ST_WR];
+  wire v_addr_fail = ^{
+    v_addr_par_pipe_reg[ST_WR],
+    valid_pipe_reg[ST_WR],
+    cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W],
+    slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W],
+    v_half_pipe_reg[ST_WR]
+  };
+  wire v_count_fail = (v_last_write & (v_count_reg + 7'd1 != v_count_expect)) |
+      (vb_wr_en & ~busy_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      v_count_reg <= 7'd0;
+    end else if (v_last_write) begin
+      v_count_reg <= 7'd0;
+    end else if (vb_wr_en) begin
+      v_count_reg <= v_count_reg + 7'd1;
+    end
+  end
+
+  // A bad command stays bad, so it is reported once per command
+  wire cmd_fail = busy_reg & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      req_fail_reg     <= {SK_ACT_BANKS{1'b0}};
+      v_addr_fail_reg  <= 1'b0;
+      v_count_fail_reg <= 1'b0;
+      cmd_fail_reg     <= 1'b0;
+      cmd_seen_reg     <= 1'b0;
+    end else begin
+      req_fail_reg     <= bank_par_fail & {SK_ACT_BANKS{valid_pipe_reg[ST_REQ]}};
+      v_addr_fail_reg  <= v_addr_fail;
+      v_count_fail_reg <= v_count_fail;
+      cmd_fail_reg     <= cmd_fail;
+      cmd_seen_reg     <= ~accept & (cmd_seen_reg | cmd_fail);
+    end
+  end
+
+  always @(posedge clk) begin
+    req_fail_slot_reg <= slot_pipe_reg[ST_REQ*SK_SLOT_W-1-:SK_SLOT_W];
+    v_fail_slot_reg   <= slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W];
+  end
+
+  wire addr_fail = (|req_fail_reg) | v_addr_fail_reg | v_count_fail_reg | cmd_fail_reg;
+
+  // =========================================================================
   // Stage 11: compare, report and done
   // =========================================================================
+  // One report per cycle. An address failure wins over a sum mismatch in the
+  // same cycle, and both charge the pass of the fill. The address syndrome
+  // holds the failing read requests in bits 15:0, the V write parity in bit
+  // 16, the V write count in bit 17 and the command parity in bit 18.
   reg vf_done_reg;
   reg xf_err_valid_reg;
+  reg [SK_KIND_W-1:0] xf_err_kind_reg;
   reg [SK_SLOT_W-1:0] xf_err_slot_reg;
   reg [31:0] xf_err_syndrome_reg;
   reg mismatch;
@@ -608,18 +748,29 @@ module sk_xform_in (
     if (rst) begin
       vf_done_reg         <= 1'b0;
       xf_err_valid_reg    <= 1'b0;
+      xf_err_kind_reg     <= SK_KIND_IN_SUM;
       xf_err_slot_reg     <= {SK_SLOT_W{1'b0}};
       xf_err_syndrome_reg <= 32'd0;
     end else begin
-      vf_done_reg         <= chunk_end;
-      xf_err_valid_reg    <= valid_pipe_reg[ST_VSUM] & mismatch;
-      xf_err_slot_reg     <= slot_pipe_reg[ST_VSUM*SK_SLOT_W-1-:SK_SLOT_W];
-      xf_err_syndrome_reg <= {{(32 - SUM_W) {mismatch_diff[SUM_W-1]}}, mismatch_diff};
+      vf_done_reg      <= chunk_end;
+      xf_err_valid_reg <= (valid_pipe_reg[ST_VSUM] & mismatch) | addr_fail;
+      if (addr_fail) begin
+        xf_err_kind_reg <= SK_KIND_ADDR;
+        xf_err_slot_reg <= (|req_fail_reg) ? req_fail_slot_reg : v_fail_slot_reg;
+        xf_err_syndrome_reg <= {
+          13'd0, cmd_fail_reg, v_count_fail_reg, v_addr_fail_reg, req_fail_reg
+        };
+      end else begin
+        xf_err_kind_reg     <= SK_KIND_IN_SUM;
+        xf_err_slot_reg     <= slot_pipe_reg[ST_VSUM*SK_SLOT_W-1-:SK_SLOT_W];
+        xf_err_syndrome_reg <= {{(32 - SUM_W) {mismatch_diff[SUM_W-1]}}, mismatch_diff};
+      end
     end
   end
 
   assign vf_done         = vf_done_reg;
   assign xf_err_valid    = xf_err_valid_reg;
+  assign xf_err_kind     = xf_err_kind_reg;
   assign xf_err_slot     = xf_err_slot_reg;
   assign xf_err_syndrome = xf_err_syndrome_reg;
 

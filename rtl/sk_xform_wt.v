@@ -36,7 +36,7 @@ module sk_xform_wt (
 
   input wire wx_valid;
   input wire [2:0] wx_row;
-  input wire [SK_WT_DW-1:0] wt_rd_data;
+  input wire [SK_WT_CW-1:0] wt_rd_data;
 
   output wire wrow_valid;
   output wire [2:0] wrow_idx;
@@ -63,6 +63,25 @@ module sk_xform_wt (
   assign wrow_idx   = idx_pipe_reg[3*SK_WX_LAT-1-:3];
 
   // =========================================================================
+  // Row decode
+  // =========================================================================
+  // The scratchpad passes the codeword on, and the row is decoded here, where
+  // the U path and the checksum path part. No register then holds decoded
+  // weights that feed both.
+  wire [SK_WT_DW-1:0] row;
+
+  sk_secded_word #(
+      .LANES  (SK_WT_DW / SK_WT_LANE_DW),
+      .LANE_DW(SK_WT_LANE_DW),
+      .TAIL_DW(0),
+      .DW     (SK_WT_DW),
+      .CW     (SK_WT_CW)
+  ) u_dec (
+      .code(wt_rd_data),
+      .data(row)
+  );
+
+  // =========================================================================
   // U = (2G) g (2G)^T, one filter per output channel
   // =========================================================================
   reg [SK_NCOL*TAPS*EDGE_W-1:0] edge_reg;
@@ -85,9 +104,9 @@ module sk_xform_wt (
     for (co = 0; co < SK_NCOL; co = co + 1) begin : g_filt
       // Stage 1: outer taps of each filter column
       for (s = 0; s < TAPS; s = s + 1) begin : g_s1
-        wire signed [SK_D_W-1:0] g0 = wt_rd_data[(co*FILT_BYTES+s)*SK_D_W+:SK_D_W];
-        wire signed [SK_D_W-1:0] g1 = wt_rd_data[(co*FILT_BYTES+TAPS+s)*SK_D_W+:SK_D_W];
-        wire signed [SK_D_W-1:0] g2 = wt_rd_data[(co*FILT_BYTES+2*TAPS+s)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] g0 = row[(co*FILT_BYTES+s)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] g1 = row[(co*FILT_BYTES+TAPS+s)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] g2 = row[(co*FILT_BYTES+2*TAPS+s)*SK_D_W+:SK_D_W];
         wire signed [EDGE_W-1:0] outer = {g0[SK_D_W-1], g0} + {g2[SK_D_W-1], g2};
 
         always @(posedge clk) begin
@@ -170,8 +189,8 @@ module sk_xform_wt (
     for (t = 0; t < FILT_BYTES; t = t + 1) begin : g_tap
       // Stage 1: filter pairs
       for (co = 0; co < SK_NCOL; co = co + 2) begin : g_pair
-        wire signed [SK_D_W-1:0] ga = wt_rd_data[(co*FILT_BYTES+t)*SK_D_W+:SK_D_W];
-        wire signed [SK_D_W-1:0] gb = wt_rd_data[((co+1)*FILT_BYTES+t)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] ga = row[(co*FILT_BYTES+t)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] gb = row[((co+1)*FILT_BYTES+t)*SK_D_W+:SK_D_W];
 
         always @(posedge clk) begin
           pair_reg[(t*4+co/2)*PAIR_W+:PAIR_W] <= {ga[SK_D_W-1], ga} + {gb[SK_D_W-1], gb};

@@ -214,11 +214,14 @@ module sk_cluster_chk (
   // Fault reports
   // ===========================================================================
   a_err_source :
-  assert property (@(posedge clk) disable iff (rst) cl_err_valid |-> int'(cl_err_src) < SK_NARR);
+  assert property (@(posedge clk) disable iff (rst)
+    cl_err_valid |-> int'(cl_err_src) < SK_NARR || cl_err_src == SK_SRC_ACC_TAG);
 
   a_err_kind :
   assert property (@(posedge clk) disable iff (rst)
-    cl_err_valid |-> cl_err_kind == SK_KIND_LANE || cl_err_kind == SK_KIND_VPAR);
+    cl_err_valid |-> (cl_err_src == SK_SRC_ACC_TAG) == (cl_err_kind == SK_KIND_ADDR)
+        && (cl_err_kind == SK_KIND_LANE || cl_err_kind == SK_KIND_VPAR
+        || cl_err_kind == SK_KIND_ADDR));
 
   a_err_slot_known :
   assert property (@(posedge clk) disable iff (rst) cl_err_valid |-> !$isunknown(cl_err_slot));
@@ -228,6 +231,9 @@ module sk_cluster_chk (
 
   c_err_vpar :
   cover property (@(posedge clk) disable iff (rst) cl_err_valid && cl_err_kind == SK_KIND_VPAR);
+
+  c_err_tag :
+  cover property (@(posedge clk) disable iff (rst) cl_err_valid && cl_err_kind == SK_KIND_ADDR);
 
 endmodule
 

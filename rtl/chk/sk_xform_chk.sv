@@ -172,7 +172,8 @@ module sk_xform_chk (
 
   a_err_code :
   assert property (@(posedge clk) disable iff (rst)
-    xf_err_valid |-> xf_err_src == SK_SRC_IN_XFORM && xf_err_kind == SK_KIND_IN_SUM);
+    xf_err_valid |-> xf_err_src == SK_SRC_IN_XFORM
+        && (xf_err_kind == SK_KIND_IN_SUM || xf_err_kind == SK_KIND_ADDR));
 
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(

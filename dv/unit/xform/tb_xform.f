@@ -1,4 +1,7 @@
 +incdir+rtl
+rtl/sk_secded_enc.v
+rtl/sk_secded_dec.v
+rtl/sk_secded_word.v
 rtl/sk_xform_in.v
 rtl/sk_xform_wt.v
 rtl/sk_xform.v

@@ -74,6 +74,34 @@ module tb_xform;
   logic wx_valid = 1'b0;
   logic [2:0] wx_row;
   logic [SK_WT_DW-1:0] wt_rd_data;
+
+  // The scratchpad returns codewords, which the transform decodes
+  wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_code;
+  wire [SK_WT_CW-1:0] wt_rd_code;
+
+  for (genvar k = 0; k < SK_ACT_BANKS; k++) begin : g_act_enc
+    wire [SK_ACT_CW-SK_ACT_DW-1:0] check;
+    sk_secded_enc #(
+        .DW(SK_ACT_DW)
+    ) u_enc (
+        .data (act_rd_data[k*SK_ACT_DW+:SK_ACT_DW]),
+        .check(check)
+    );
+    assign act_rd_code[k*SK_ACT_CW+:SK_ACT_CW] = {check, act_rd_data[k*SK_ACT_DW+:SK_ACT_DW]};
+  end
+
+  for (genvar k = 0; k < SK_WT_DW / SK_WT_LANE_DW; k++) begin : g_wt_enc
+    wire [SK_WT_LANE_CW-SK_WT_LANE_DW-1:0] check;
+    sk_secded_enc #(
+        .DW(SK_WT_LANE_DW)
+    ) u_enc (
+        .data (wt_rd_data[k*SK_WT_LANE_DW+:SK_WT_LANE_DW]),
+        .check(check)
+    );
+    assign wt_rd_code[k*SK_WT_LANE_CW+:SK_WT_LANE_CW] = {
+      check, wt_rd_data[k*SK_WT_LANE_DW+:SK_WT_LANE_DW]
+    };
+  end
   wire wrow_valid;
   wire [2:0] wrow_idx;
   wire [SK_NARR*SK_NCOL*SK_U_W-1:0] wrow_u;
@@ -108,7 +136,7 @@ module tb_xform;
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
-      .act_rd_data    (act_rd_data),
+      .act_rd_data    (act_rd_code),
       .act_rd_slot    (act_rd_slot),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
@@ -116,7 +144,7 @@ module tb_xform;
       .vb_wr_data     (vb_wr_data),
       .wx_valid       (wx_valid),
       .wx_row         (wx_row),
-      .wt_rd_data     (wt_rd_data),
+      .wt_rd_data     (wt_rd_code),
       .wrow_valid     (wrow_valid),
       .wrow_idx       (wrow_idx),
       .wrow_u         (wrow_u),
