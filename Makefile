@@ -30,7 +30,8 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
-              retry_third_failure retry_weight_dbe retry_stages
+              retry_third_failure retry_weight_dbe retry_stages \
+              detect_xform_addr detect_acc_tag detect_decoded
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 

@@ -105,8 +105,13 @@ The findings are listed below.
      - High
      - SECDED on block lists, parity on address pipelines, and an update count
        per accumulator word checked in the drain.
-     - Update count is built and checked in every drain. Campaign and directed
-       misdirected update not built yet.
+     - Update count is built and checked in every drain. Parity on the
+       accumulate tags and on the accumulator read and write requests, and
+       on the input transform's read requests, V writes and fill command:
+       ``detect_acc_tag`` and ``detect_xform_addr`` flip each of them and
+       check the report, the rerun and exact output. The sparse block lists
+       and the campaign are not built yet, and the drain's own addresses
+       carry no parity (listed as a known issue).
    * - DR-10
      - Double error in the activation RAM on the target layer. Refetching the
        whole region or k-group costs far more than a tile.

@@ -251,7 +251,8 @@ DATA0       28:24   Source: 0 to 15 array or position, 16 and up as in section 6
 DATA0       31:29   Kind (section 6.3)
 DATA1       31:0    Syndrome (checksum lane minus lane sum; for a RAM double error
                     the bank or array in bits 31:24, the codeword within the word
-                    in bits 23:16 and the word address in bits 15:0)
+                    in bits 23:16 and the word address in bits 15:0; for kind 7
+                    the mask of the failing checks)
 ==========  ======  ===============================================================
 
 DATA0 and DATA1 read zero while the log is empty, and ERRLOG_POP on an empty
@@ -448,10 +449,17 @@ Source  Meaning                           Kind    Meaning
 19      Accumulator RAM                   4       Update count
 20      Staging RAM                       5       RAM double error
 21      Parameter RAM                     6       Bus error
-22      Input transform                   7       Reserved
+22      Input transform                   7       Address or tag parity
 23      Output transform
 24      Bus
+25      Accumulate address and tags
 ======  ================================  ======  ==============================
+
+Kind 7 reports a check on the registers that route data rather than on the
+data. Source 22 with kind 7 is the input transform's check of its V fill
+command, window issue, activation read requests and V writes, and source 25
+with kind 7 is the check of the accumulate tags and the accumulator read and
+write requests. Both are retried like any other failure of the pass.
 
 6.4 Stop
 --------

@@ -92,6 +92,20 @@ retry_stages                           One transient in V fill, accumulate and
                                        12x12x64 to 64 layer: OK, exact, and the
                                        added cycles printed and held to two passes
                                        plus one refetch (DR-8, DR-10)
+detect_xform_addr                      One flip each in an activation read address
+                                       and enable, the V fill command, the slot
+                                       issue counter, and the V write address,
+                                       half and enable: a kind 7 report from
+                                       source 22, a rewind, OK and exact (DR-9)
+detect_acc_tag                         One flip each in the cluster's kb, slot,
+                                       half, first and pass tags and in the
+                                       accumulator read address, write address
+                                       and write half: a kind 7 report from
+                                       source 25, a rewind, OK and exact (DR-9)
+detect_decoded                         One flip each in the codeword output
+                                       register of the drain, activation and
+                                       weight ports: corrected in the reader, no
+                                       report, no rewind, exact
 =====================================  ===============================================
 
 2.4 Mutants

@@ -22,7 +22,7 @@ Unit                         Module         Job
                                             issue, commit and retire points,
                                             retry, refetch, stop
 3 DMA                        sk_dma         AXI4 manager, read and write clients
-4 Scratchpads                sk_spad        Every RAM, SECDED encode and decode
+4 Scratchpads                sk_spad        Every RAM, SECDED encode and error checks
 5 Transform unit             sk_xform       Input transform, dense weight transform,
                                             checksum weights
 6 Systolic cluster           sk_cluster     16 arrays with checksum columns,
@@ -196,12 +196,13 @@ built, because every rerun starts at the commit point.
 =============  ============================================================
 Found in       Failures and cycles lost
 =============  ============================================================
-V fill         Input-transform check or activation double error. The
-               accumulate progress of the passes in flight, the quiet time
-               and a V fill, plus the patch refetch
-Accumulate     Lane relation, V parity, V, weight or accumulator double
-               error. The failing pass's accumulate progress, the quiet time
-               and a V fill, plus the k-group refetch for weights
+V fill         Input-transform check, input address check or activation
+               double error. The accumulate progress of the passes in
+               flight, the quiet time and a V fill, plus the patch refetch
+Accumulate     Lane relation, V parity, tag parity, V, weight or
+               accumulator double error. The failing pass's accumulate
+               progress, the quiet time and a V fill, plus the k-group
+               refetch for weights
 Drain          Lane relation, update count, output-transform check,
                accumulator, staging or parameter double error. The failing
                pass's whole accumulate, the next pass's progress, the quiet
@@ -216,6 +217,55 @@ error or ABORT) issues nothing new and discards every uncommitted pass.
 Committed passes finish their writes. The job ends when every outstanding
 transaction has been answered. A timeout ends the job at once.
 
+3.3 Address and tag checks
+--------------------------
+
+The data checks of the pass pipeline see wrong data, but not right data
+moved to the wrong place. The addresses and tags that route data are
+therefore checked on their own. Each parity is formed where its value is
+first computed and checked where the value is used, so a flip in any
+register between the two is seen. The checks are listed below.
+
+==============================  ==========================================
+Register                        Check
+==============================  ==========================================
+V fill command held by the      Parity formed when the command is taken,
+input transform                 checked in every cycle of the chunk
+Window issue counters (slot,    The V writes of a chunk are counted and
+cb)                             compared with ``vf_ntiles`` x ``vf_ncb``
+                                at the last write, and a V write outside a
+                                chunk fails
+Activation read request (bank   Parity per bank formed with the request,
+enable and address)             checked as it is presented to the bank
+V write enable, address and     Parity formed from the issue counters,
+half                            carried with the window, checked at the
+                                write
+Accumulate tag (first, last,    Parity formed at the cluster input,
+half, slot, kb, pass)           carried through the cluster's tag delay,
+                                checked at the accumulator read request
+                                and at the add
+Accumulator write request       Parity formed from the checked add-stage
+(half, address, pass)           tag, checked at the write
+==============================  ==========================================
+
+A failure is reported with kind 7 (address or tag parity). The input
+transform reports with source 22 and a syndrome that holds the failing bank
+requests in bits 15:0, the V write parity in bit 16, the V write count in
+bit 17 and the command parity in bit 18. A bad command is reported once per
+chunk. The accumulate stage reports with source 25, the slot and pass read
+from the failing tag itself, and a syndrome that holds the read request
+check in bit 0, the add check in bit 1 and the write check in bit 2. A flip
+in the pass field can charge another pass than the item's. The recovery
+does not depend on it, because every rewind reruns all uncommitted passes,
+and the record of a pass that is not in flight is cleared when it is next
+written.
+
+The window and bank stages of the input transform ahead of the read request
+(tile select, window rows and columns) form the address by arithmetic and
+carry no parity. A flip there moves a whole window consistently for the
+transform and its sum check, and is not seen. It is listed as a known
+issue.
+
 4 Interfaces
 ============
 
@@ -226,8 +276,9 @@ A command interface (``x_valid``, ``x_ready`` and fields) transfers when both
 are high. The fields are held while valid is high. The unit answers each
 command with a one-cycle ``x_done`` pulse, in command order, and accepts the
 next command only after it has answered the previous one unless stated
-otherwise. A RAM request presented in cycle t returns decoded data in cycle t +
-SK_SPAD_RD_LAT (2). A write presented in cycle t is seen by a read presented in
+otherwise. A RAM request presented in cycle t returns its data in cycle t +
+SK_SPAD_RD_LAT (2), decoded, or as the stored codewords on the ports of
+section 4.12 that pass them on. A write presented in cycle t is seen by a read presented in
 cycle t + SK_SPAD_WR_LAT (2) or later. A requester that needs a tag with the
 data delays it itself.
 
@@ -341,8 +392,9 @@ low for pixels outside the tensor) and writes one V word for all 16 arrays per
 cycle (``vb_wr_*``). ``vf_done`` pulses after the last V write has been
 presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
-zero count is answered with ``vf_done`` alone. The data of a disabled bank is
-ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
+zero count is answered with ``vf_done`` alone. The banks return codewords
+(``act_rd_data``, 72 bits per bank), which the transform decodes. The data of
+a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
 the window whose activation data returns in the cycle, so that an activation
 double error names its tile.
 
@@ -351,7 +403,7 @@ double error names its tile.
 
 The sequencer issues one weight row and one (tile, block) per cycle. For block
 n+1 row r it presents ``wt_rd_*`` in cycle t and ``wx_valid``/``wx_row`` = r in
-cycle t + 2, aligned with ``wt_rd_data``. The weight transform presents the
+cycle t + 2, aligned with ``wt_rd_data``, the row's nine codewords. The weight transform presents the
 transformed row on ``wrow_*`` SK_WX_LAT cycles after ``wx_valid``. Slot r of
 block n is issued SK_WX_LAT cycles after row r of block n + 1: ``vb_rd_*`` in
 cycle t + SK_WX_LAT and ``cl_in_*`` in cycle t + SK_WX_LAT + 2, aligned with
@@ -378,7 +430,8 @@ and the update count at bits 296:288. A first write stores count 1, and every
 further write adds 1. A lane-relation report for an item comes up to 5 cycles after
 its write, so the sequencer starts the drain of a pass no earlier than 5
 cycles after its ``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
-channels.
+channels. Tag parity reports (section 3.3) come earlier than the lane report
+of the same item.
 
 4.11 Drain (sk_seq and sk_out)
 ------------------------------
@@ -386,7 +439,8 @@ channels.
 ``dr_*`` drains accumulator half ``dr_acc_half`` into staging half
 ``dr_stg_half`` for ``dr_ntiles`` slots and ``dr_nkb`` kbs, using parameter
 half ``dr_par_half``. One (slot, kb) is read from all 16 arrays every 2 cycles
-(``dacc_rd_*``, ``par_rd_*``), transformed and post-processed, and written to
+(``dacc_rd_*``, ``par_rd_*``, the accumulator word as its ten codewords),
+transformed and post-processed, and written to
 staging word ``slot x 8 + kb_local``. After the last write the output unit
 reads back every word written (``stg_ck_rd_*``). ``dr_done`` pulses when the
 check has ended. A double error in the check, a lane relation failure in a
@@ -401,7 +455,14 @@ the difference.
 4.12 Scratchpad ports
 ---------------------
 
-The scratchpad encodes every write and decodes every read. Single errors are
+The scratchpad encodes every write and checks every read. The V, accumulate,
+parameter and staging ports return corrected data. The activation, weight and
+drain ports return the codeword from their output register, and the reader
+decodes it (``sk_secded_word``) where its datapath and its check part: the
+input transform and its sum check, the U path and the checksum weights, and
+the output transform and the drain checks. No register then holds decoded
+data that feeds both sides of a check, and a flip in the output register is
+corrected. Single errors in a stored word are
 corrected and counted on ``corr_inc`` (corrections in one cycle, registered).
 A double error in a read word raises ``sp_err_valid`` with the RAM's source
 code, the half and an address, in the cycle its data is returned. The address
@@ -411,8 +472,8 @@ in one cycle, the order is activation, V, weight, accumulate port, drain port,
 staging write-out port and parameters, with the lowest bank or codeword first.
 Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
 ``corr_inc`` counts corrected codewords on every read port, 2 cycles after the
-data. A low activation bank enable returns zero data, and the other ports hold
-their last data when idle.
+data. A low activation bank enable returns the zero codeword, which decodes to
+zero data, and the other ports hold their last data when idle.
 
 Each single-port half holds one encoded write for a cycle, so a read presented
 in the cycle after a write goes first. A read of that same address is answered
@@ -438,6 +499,7 @@ Report                             Pass charged
 ``xf_err_*``                       The pass of the V fill in progress
 Activation double error            The pass of the V fill in progress
 ``cl_err_*``                       ``cl_err_pass``, carried with the item
+                                   (the tag's own pass for a tag report)
 V double error                     The pass of ``cl_in_*`` in the cycle
 Weight double error                The pass of the row at ``wx_valid``
 Accumulator double error           ``cl_acc_pass`` for the accumulate port, the
@@ -449,7 +511,9 @@ Staging double error, write-out    None. The pass has committed, and the job
                                    stops
 =================================  ==============================================
 
-At most one report leaves a unit per cycle. The output unit reports 2 cycles
+At most one report leaves a unit per cycle. The input transform reports an
+address failure ahead of a sum mismatch of the same cycle, and the cluster
+reports lane failures, then tag failures, then V parity failures. The output unit reports 2 cycles
 after detection, in the order output transform, count, lane, lowest position
 first, and drops a second fault found in the same cycle. The sequencer logs a
 report with the tile of the slot and acts on it.

@@ -36,6 +36,9 @@ SEEDS = {
     "retry_third_failure": [("heron", 131), ("egret", 137)],
     "retry_weight_dbe": [("plover", 139), ("curlew", 149)],
     "retry_stages": [("godwit", 151)],
+    "detect_xform_addr": [("minnow", 157), ("roach", 163)],
+    "detect_acc_tag": [("tench", 167), ("bream", 173)],
+    "detect_decoded": [("dace", 179), ("rudd", 181)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -30,6 +30,7 @@ class sk_tests;
         queue_tests(name, found);
         if (!found) fault_tests(name, found);
         if (!found) retry_tests(name, found);
+        if (!found) detect_tests(name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -38,6 +39,7 @@ class sk_tests;
   `include "sk_tests_queue.svh"
   `include "sk_tests_fault.svh"
   `include "sk_tests_retry.svh"
+  `include "sk_tests_detect.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps

@@ -1,0 +1,320 @@
+// ---------------------------------------------------------------------------
+// sk_tests_detect.svh : address, tag and decode placement tests
+// ---------------------------------------------------------------------------
+// Included inside class sk_tests, after the retry tests.
+
+  task detect_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "detect_xform_addr": detect_xform_addr();
+      "detect_acc_tag":    detect_acc_tag();
+      "detect_decoded":    detect_decoded();
+      default:             found = 1'b0;
+    endcase
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Sites
+  // -------------------------------------------------------------------------
+  typedef enum int {
+    DET_ACT_ADDR,
+    DET_ACT_ENABLE,
+    DET_FILL_CMD,
+    DET_ISSUE_SLOT,
+    DET_V_ADDR,
+    DET_V_HALF,
+    DET_V_ENABLE,
+    DET_TAG_KB,
+    DET_TAG_SLOT,
+    DET_TAG_HALF,
+    DET_TAG_FIRST,
+    DET_TAG_PASS,
+    DET_ACC_RD_ADDR,
+    DET_ACC_WR_ADDR,
+    DET_ACC_WR_HALF,
+    DET_ACC_CODE,
+    DET_ACT_CODE,
+    DET_WT_CODE
+  } sk_detect_site_e;
+
+`define SK_DET_IN sk_tb_top.u_dut.u_xform.u_in
+`define SK_DET_CL sk_tb_top.u_dut.u_cluster
+`define SK_DET_ACC sk_tb_top.u_dut.u_cluster.u_acc_stage
+`define SK_DET_SPAD sk_tb_top.u_dut.u_spad
+
+// A generate index must be a constant, so each bank or array is a case item
+`define SK_DET_EACH(M) \
+  `M(0) `M(1) `M(2) `M(3) `M(4) `M(5) `M(6) `M(7) \
+  `M(8) `M(9) `M(10) `M(11) `M(12) `M(13) `M(14) `M(15)
+
+`define SK_DET_ACC_CODE(p) \
+  p: `SK_DET_SPAD.g_acc[p].u_dacc_port.data_reg[index] <= \
+     ~`SK_DET_SPAD.g_acc[p].u_dacc_port.data_reg[index];
+
+`define SK_DET_ACT_CODE(b) \
+  b: `SK_DET_SPAD.g_act[b].u_port.data_reg[index] <= ~`SK_DET_SPAD.g_act[b].u_port.data_reg[index];
+
+  // Register widths: an activation address, and the codewords of an
+  // activation, an accumulator and a weight row word
+  localparam int DET_ACT_AW = 10;
+  localparam int DET_ACT_CW = 72;
+  localparam int DET_ACC_CW = 9 * 39 + 14;
+  localparam int DET_WT_CW = 9 * 72;
+
+  int unsigned detect_rewinds;
+
+  // Flips one bit of the site once it holds a live item, on a falling edge.
+  // unit is the bank or array where the site has one per bank or array, and
+  // index the bit within the register.
+  task flip_detect(sk_detect_site_e site, int unsigned unit, int unsigned index,
+                   longint unsigned limit, output bit done);
+    longint unsigned begun = env.sys.cycle;
+
+    done = 0;
+    while (fault.armed && env.sys.cycle - begun < limit && !done) begin
+      @(negedge env.sys.clk);
+      case (site)
+        DET_ACT_ADDR:
+        if (`SK_DET_IN.valid_pipe_reg[3] === 1'b1 && `SK_DET_IN.act_rd_en_reg[unit] === 1'b1) begin
+          `SK_DET_IN.act_rd_addr_reg[unit*DET_ACT_AW+index] <=
+              ~`SK_DET_IN.act_rd_addr_reg[unit*DET_ACT_AW+index];
+          done = 1;
+        end
+        DET_ACT_ENABLE:
+        if (`SK_DET_IN.valid_pipe_reg[3] === 1'b1 && `SK_DET_IN.act_rd_en_reg[unit] === 1'b1) begin
+          `SK_DET_IN.act_rd_en_reg[unit] <= 1'b0;
+          done = 1;
+        end
+        DET_FILL_CMD:
+        if (`SK_DET_IN.issue_reg === 1'b1) begin
+          `SK_DET_IN.tile_x_reg[index] <= ~`SK_DET_IN.tile_x_reg[index];
+          done = 1;
+        end
+        DET_ISSUE_SLOT:
+        if (`SK_DET_IN.issue_reg === 1'b1) begin
+          `SK_DET_IN.slot_reg[index] <= ~`SK_DET_IN.slot_reg[index];
+          done = 1;
+        end
+        DET_V_ADDR:
+        if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
+          // bits 21 to 23 of the tag pipes are stage 8, the V write
+          if (index < 3)
+            `SK_DET_IN.slot_pipe_reg[21+index] <= ~`SK_DET_IN.slot_pipe_reg[21+index];
+          else
+            `SK_DET_IN.cb_local_pipe_reg[18+index] <= ~`SK_DET_IN.cb_local_pipe_reg[18+index];
+          done = 1;
+        end
+        DET_V_HALF:
+        if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
+          `SK_DET_IN.v_half_pipe_reg[8] <= ~`SK_DET_IN.v_half_pipe_reg[8];
+          done = 1;
+        end
+        DET_V_ENABLE:
+        if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
+          `SK_DET_IN.valid_pipe_reg[8] <= 1'b0;
+          done = 1;
+        end
+        DET_TAG_KB:
+        if (`SK_DET_CL.tag_valid_reg[7] === 1'b1) begin
+          `SK_DET_CL.tag_kb_reg[7] <= `SK_DET_CL.tag_kb_reg[7] ^ (3'd1 << index);
+          done = 1;
+        end
+        DET_TAG_SLOT:
+        if (`SK_DET_CL.tag_valid_reg[7] === 1'b1) begin
+          `SK_DET_CL.tag_slot_reg[7] <= `SK_DET_CL.tag_slot_reg[7] ^ (3'd1 << index);
+          done = 1;
+        end
+        DET_TAG_HALF:
+        if (`SK_DET_CL.tag_valid_reg[7] === 1'b1) begin
+          `SK_DET_CL.tag_half_reg[7] <= ~`SK_DET_CL.tag_half_reg[7];
+          done = 1;
+        end
+        DET_TAG_FIRST:
+        if (`SK_DET_CL.tag_valid_reg[7] === 1'b1) begin
+          `SK_DET_CL.tag_first_reg[7] <= ~`SK_DET_CL.tag_first_reg[7];
+          done = 1;
+        end
+        DET_TAG_PASS:
+        if (`SK_DET_CL.tag_valid_reg[7] === 1'b1) begin
+          `SK_DET_CL.tag_pass_reg[7] <= `SK_DET_CL.tag_pass_reg[7] ^ (4'd1 << index);
+          done = 1;
+        end
+        DET_ACC_RD_ADDR:
+        if (`SK_DET_ACC.tag_valid_reg[1] === 1'b1) begin
+          `SK_DET_ACC.tag_addr_reg[1] <= `SK_DET_ACC.tag_addr_reg[1] ^ (6'd1 << index);
+          done = 1;
+        end
+        DET_ACC_WR_ADDR:
+        if (`SK_DET_ACC.wr_en_reg === 1'b1) begin
+          `SK_DET_ACC.wr_addr_reg[index] <= ~`SK_DET_ACC.wr_addr_reg[index];
+          done = 1;
+        end
+        DET_ACC_WR_HALF:
+        if (`SK_DET_ACC.wr_en_reg === 1'b1) begin
+          `SK_DET_ACC.wr_half_reg <= ~`SK_DET_ACC.wr_half_reg;
+          done = 1;
+        end
+        DET_ACC_CODE:
+        if (sk_tb_top.u_dut.u_out.acc_pipe_valid[1] === 1'b1) begin
+          case (unit)
+            `SK_DET_EACH(SK_DET_ACC_CODE)
+            default: ;
+          endcase
+          done = 1;
+        end
+        DET_ACT_CODE:
+        if (`SK_DET_IN.valid_pipe_reg[5] === 1'b1 && `SK_DET_IN.ret_xf_en_reg[unit] === 1'b1) begin
+          case (unit)
+            `SK_DET_EACH(SK_DET_ACT_CODE)
+            default: ;
+          endcase
+          done = 1;
+        end
+        default:
+        if (sk_tb_top.u_dut.wx_valid === 1'b1) begin
+          `SK_DET_SPAD.u_wt_port.data_reg[index] <= ~`SK_DET_SPAD.u_wt_port.data_reg[index];
+          done = 1;
+        end
+      endcase
+    end
+  endtask
+
+  // Counts rewinds while the job runs
+  task count_rewinds();
+    while (fault.armed) begin
+      @(negedge env.sys.clk);
+      if (sk_tb_top.u_dut.u_seq.rewind === 1'b1) detect_rewinds++;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // One job with one flip
+  // -------------------------------------------------------------------------
+  // The flip lands once the first pass has accumulated, so earlier passes
+  // have committed and later ones are in flight. With a source given, the
+  // flip must be reported with that source and the address kind, and
+  // recovered: a rewind, status OK, no suspect and exact output. Without
+  // one, the flip must be corrected: no report, no rewind and exact output.
+  // Bound checkers of the disturbed unit can report the misrouted item,
+  // which is expected and does not fail the run.
+  task detect_job(sk_detect_site_e site, int unsigned unit, int unsigned index, int source);
+    sk_layer         layer;
+    string           what;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0        [$];
+    longint unsigned bound;
+    bit              flipped;
+    bit              ended;
+
+    layer = make_layer($sformatf("detect_%s", site.name()), 1, 8, 16, 20, 20, 1);
+    what  = $sformatf("%s unit %0d bit %0d in %s", site.name(), unit, index, layer.name);
+    bound = job_bound(layer);
+
+    env.read(sk_reg::job_count, count_before);
+    detect_rewinds = 0;
+    flipped        = 0;
+    fault.armed    = 1;
+    fork
+      begin
+        bit done;
+        fault.wait_passes(1, bound, done);
+        if (done) flip_detect(site, unit, index, bound, done);
+        if (done) begin
+          flipped = 1;
+          sk_report::note($sformatf("fault: flipped %s at cycle %0d", what, env.sys.cycle));
+        end
+      end
+      count_rewinds();
+    join_none
+    start_job(layer);
+    wait_end(what, bound, ended);
+    fault.armed = 0;
+    env.cycles(2);
+    if (!ended) return;
+
+    sk_report::check(flipped, $sformatf("%s: the deposit never fired", what));
+    check_end(what, sk_reg::result_ok, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                     "%s: SUSPECT 0x%08h after a transient", what, suspect));
+    retry_log(what, data0);
+    if (source >= 0) begin
+      sk_report::check(log_count(data0, source, 7) >= 1, $sformatf(
+                       "%s: no log entry with source %0d and kind 7", what, source));
+      sk_report::check(detect_rewinds >= 1, $sformatf("%s: no rewind", what));
+    end else begin
+      sk_report::check(data0.size() == 0, $sformatf(
+                       "%s: %0d log entries for a corrected flip", what, data0.size()));
+      sk_report::check(detect_rewinds == 0, $sformatf(
+                       "%s: %0d rewinds for a corrected flip", what, detect_rewinds));
+    end
+    env.check_job(layer);
+    clear_job_state();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_xform_addr
+  // -------------------------------------------------------------------------
+  // The input transform's read requests, V writes, held command and issue
+  // counter: each flip is seen by the address checks and the fill is
+  // redone.
+  task detect_xform_addr();
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    detect_job(DET_ACT_ADDR, $urandom_range(0, 15), $urandom_range(0, DET_ACT_AW - 1), 22);
+    detect_job(DET_ACT_ENABLE, $urandom_range(0, 15), 0, 22);
+    detect_job(DET_FILL_CMD, 0, $urandom_range(0, 8 * 12 - 1), 22);
+    detect_job(DET_ISSUE_SLOT, 0, $urandom_range(0, 2), 22);
+    detect_job(DET_V_ADDR, 0, $urandom_range(0, 5), 22);
+    detect_job(DET_V_HALF, 0, 0, 22);
+    detect_job(DET_V_ENABLE, 0, 0, 22);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_acc_tag
+  // -------------------------------------------------------------------------
+  // The cluster's tag delay and the accumulate stage's read and write
+  // registers: each flip is seen by the tag parity and the pass is rerun.
+  task detect_acc_tag();
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    detect_job(DET_TAG_KB, 0, $urandom_range(0, 2), 25);
+    detect_job(DET_TAG_SLOT, 0, $urandom_range(0, 2), 25);
+    detect_job(DET_TAG_HALF, 0, 0, 25);
+    detect_job(DET_TAG_FIRST, 0, 0, 25);
+    detect_job(DET_TAG_PASS, 0, $urandom_range(0, 3), 25);
+    detect_job(DET_ACC_RD_ADDR, 0, $urandom_range(0, 5), 25);
+    detect_job(DET_ACC_WR_ADDR, 0, $urandom_range(0, 5), 25);
+    detect_job(DET_ACC_WR_HALF, 0, 0, 25);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_decoded
+  // -------------------------------------------------------------------------
+  // The scratchpad's output registers of the drain, activation and weight
+  // ports hold codewords, so one flipped bit is corrected by the decode in
+  // the reader and changes nothing.
+  task detect_decoded();
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    detect_job(DET_ACC_CODE, $urandom_range(0, 15), $urandom_range(0, DET_ACC_CW - 1), -1);
+    detect_job(DET_ACT_CODE, $urandom_range(0, 15), $urandom_range(0, DET_ACT_CW - 1), -1);
+    detect_job(DET_WT_CODE, 0, $urandom_range(0, DET_WT_CW - 1), -1);
+  endtask
+
+`undef SK_DET_ACC_CODE
+`undef SK_DET_ACT_CODE
+`undef SK_DET_EACH

@@ -27,7 +27,8 @@ and one level interrupt reports completion and errors.
 - SECDED on every scratchpad word, checksum column per array with the lane
   relation checked on every accumulator write and in the drain, per-channel V
   parity along every row, input-transform and full-width output-transform
-  checks, and an update count per accumulator word.
+  checks, an update count per accumulator word, and parity on the address and
+  tag registers of the input transform and the accumulate path.
 - Tile-pass retry: a detected fault that is not corrected reruns the
   uncommitted passes from the commit point, after an in-place refetch for a
   double error in the activation, weight or parameter RAM. The third failure
