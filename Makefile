@@ -29,7 +29,8 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
 # Top-level tests: name and seed; seeds have readable names in dv/tb
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
-              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors
+              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
+              stride_limits vfill_ready_hold
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 

@@ -33,6 +33,8 @@ SEEDS = {
     "no_hang": [("tuff", 103), ("shale", 107)],
     "fault_last_tile": [("obsidian", 71), ("pumice", 73)],
     "ram_double_errors": [("schist", 79), ("dolomite", 83)],
+    "stride_limits": [("heron", 109)],
+    "vfill_ready_hold": [("plover", 113), ("curlew", 127)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

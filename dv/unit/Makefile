@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches (SECDED, transform, cluster)
+# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster)
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -14,9 +14,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded xform cluster
+.PHONY: all secded spad_bank xform cluster
 
-all: secded xform cluster
+all: secded spad_bank xform cluster
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -28,6 +28,13 @@ secded:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_secded -Mdir $(BUILD)/secded \
 	  rtl/sk_secded_enc.v rtl/sk_secded_dec.v dv/unit/secded/tb_secded_case.sv dv/unit/secded/tb_secded.sv
 	$(call run_unit,$(BUILD)/secded/Vtb_secded +verilator+seed+$(SEED_OAK),$(BUILD)/secded/oak)
+
+spad_bank:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
+	  rtl/sk_secded_enc.v rtl/sk_ram_1rw.v rtl/sk_ram_1r1w.v rtl/sk_spad_bank.v \
+	  dv/unit/spad_bank/tb_spad_bank_case.sv dv/unit/spad_bank/tb_spad_bank.sv
+	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_bank/oak)
+	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_bank/pine)
 
 xform:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_xform -Mdir $(BUILD)/xform \
