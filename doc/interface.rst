@@ -345,6 +345,10 @@ Order  Condition for failure                                                Stat
        8)
 =====  ===================================================================  ======
 
+The products in check 5 are exact. A pixel stride of 2^16 bytes or more is
+checked like any other, and a product of 2^32 or more fails against every row
+stride.
+
 5 DRAM formats
 ==============
 

@@ -349,10 +349,12 @@ Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
 data. A low activation bank enable returns zero data, and the other ports hold
 their last data when idle.
 
-Each single-port half holds one encoded write for a cycle, so a read presented
-in the cycle after a write goes first. A read of that same address is answered
-from the held word. On the accumulator halves (1R1W) such a read returns the
-old word, which the accumulate loop never needs. Each
+Each single-port half holds one encoded write until a cycle in which the half
+is not read, so reads presented right after a write go first. A read of the
+held address is answered from the held word, and a read of any other address
+from the RAM. On the accumulator halves (1R1W) a read of an address in the
+cycle after its write returns the old word, which the accumulate loop never
+needs. Each
 half of a RAM is a separate macro. A half is used by at most one stage at a
 time, so requests to one half never meet. The accumulator halves have one read
 and one write port each. The read port of a half is taken by ``acc_rd_*`` when

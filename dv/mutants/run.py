@@ -10,7 +10,9 @@ top-level test (top:<test>) is built by the top Makefile's testbench recipe
 and run on every seed that dv/run_tests.py names for the test, stopping at the
 first failing seed. The clean tree is built and run first for every test in
 use; a test that fails on the clean tree can kill nothing, so its mutants
-count as failures of the run.
+count as failures of the run. An equivalent row (eqy:<id>) is proved with eqy
+and dv/mutants/eqy/<id>.eqy on a clean copy (gold) and a mutated copy (gate);
+only a PASS from eqy counts.
 
 A mutant is killed when its test fails, including by the testbench's cycle
 watchdog. A build error is no kill (the row leaves the table), and neither is
@@ -33,10 +35,11 @@ sys.dont_write_bytecode = True
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-COPY_ITEMS = ["Makefile", "rtl", "dv", "include"]
+COPY_ITEMS = ["Makefile", "rtl", "dv", "include", "syn"]
 
 # Unit testbench targets and the binary each one builds
-UNIT_BINARIES = {"secded": "Vtb_secded", "xform": "Vtb_xform", "cluster": "Vtb_cluster"}
+UNIT_BINARIES = {"secded": "Vtb_secded", "spad_bank": "Vtb_spad_bank", "xform": "Vtb_xform",
+                 "cluster": "Vtb_cluster"}
 
 FAIL_LINE = re.compile(r"\bFAIL\b|%Error|%Fatal|watchdog|Assertion failed")
 
@@ -236,15 +239,39 @@ class Runner:
         finally:
             self.slots.put(slot)
 
+    def prove(self, row, where, name):
+        config = HERE / "eqy" / f"{name}.eqy"
+        work = self.build / "eqy" / row["id"]
+        if work.exists():
+            shutil.rmtree(work)
+        if not config.exists():
+            return "error", f"no eqy configuration {name}.eqy", 0.0
+        for side in ("gold", "gate"):
+            shutil.copytree(self.source / "rtl", work / side / "rtl")
+        apply_mutant(work / "gate", row, where)
+        shutil.copy2(config, work / config.name)
+        code, seconds = self.command(["eqy", "-f", "-j", "2", "-d", "proof", config.name],
+                                     self.logs / f"{row['id']}.eqy.log", work,
+                                     self.args.build_timeout)
+        if code is None:
+            return "timeout", f"eqy ran past {self.args.build_timeout:.0f} s", seconds
+        if code == 0 and (work / "proof" / "PASS").exists():
+            return "proved", "", seconds
+        return "unproved", f"eqy exit {code}, log {self.logs / (row['id'] + '.eqy.log')}", seconds
+
     def run_mutant(self, row, where):
         slot = self.slots.get()
         try:
-            self.fresh_copy(slot)
-            apply_mutant(slot, row, where)
             kind, name = row["test"].split(":", 1)
             tag = row["id"]
             base = self.baseline.get(row["test"], {})
-            if kind == "unit":
+            if kind != "eqy":
+                self.fresh_copy(slot)
+                apply_mutant(slot, row, where)
+            if kind == "eqy":
+                status, check, seconds = self.prove(row, where, name)
+                result = (status, check, seconds, 0.0)
+            elif kind == "unit":
                 limit = max(600.0, self.args.timeout_factor * base.get("build", 600.0))
                 status, check, seconds = self.unit_target(slot, name, tag, limit)
                 result = (status, check, seconds, 0.0)
@@ -285,6 +312,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3, help="mutants at a time, at most 3")
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run")
+    parser.add_argument("--kinds", default="", help="comma-separated test kinds: unit, top, eqy")
     parser.add_argument("--opt", default="-O1", help="C++ level of top-level builds")
     parser.add_argument("--no-ccache", dest="ccache", action="store_false")
     parser.add_argument("--build-timeout", type=float, default=3600.0)
@@ -309,6 +337,9 @@ def main():
     if args.ids:
         ids = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in ids]
+    if args.kinds:
+        kinds = set(args.kinds.split(","))
+        rows = [r for r in rows if r["test"].split(":", 1)[0] in kinds]
 
     waived = [r for r in draw.read_table(pathlib.Path(args.table))[1]
               if r.get("note", "").startswith("waived")]
@@ -343,6 +374,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for results in pool.map(runner.run_baseline, groups):
             runner.baseline.update(results)
+    for test in tests:
+        if test.startswith("eqy:"):
+            runner.baseline[test] = {"ok": True, "check": "", "build": 0.0, "run": 0.0,
+                                     "limits": {}}
     unknown = [t for t in tests if t not in runner.baseline]
     for test in unknown:
         runner.baseline[test] = {"ok": False, "check": "unknown test kind", "build": 0.0,
@@ -369,22 +404,25 @@ def main():
             handle.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{status}\t"
                          f"{check}\t{build_s:.0f}\t{run_s:.0f}\n")
 
-    print("\nunit         rows killed survived no-build timeout  minutes")
+    print("\nunit         rows killed proved survived no-build timeout  minutes")
     failed = bool(gone)
+    statuses = ("killed", "proved", "survived", "no-build", "timeout")
     for unit in draw.UNITS:
         mine = [(row, res) for row, res in results if row["unit"] == unit]
         if not mine:
             continue
-        count = {s: sum(1 for _, res in mine if res[0] == s)
-                 for s in ("killed", "survived", "no-build", "timeout")}
+        count = {s: sum(1 for _, res in mine if res[0] == s) for s in statuses}
         minutes = sum(res[2] + res[3] for _, res in mine) / 60.0
-        print(f"{unit:12s} {len(mine):4d} {count['killed']:6d} {count['survived']:8d} "
-              f"{count['no-build']:8d} {count['timeout']:7d} {minutes:8.1f}")
+        print(f"{unit:12s} {len(mine):4d} {count['killed']:6d} {count['proved']:6d} "
+              f"{count['survived']:8d} {count['no-build']:8d} {count['timeout']:7d} {minutes:8.1f}")
+    count = {s: sum(1 for _, res in results if res[0] == s) for s in statuses}
+    print(f"{'total':12s} {len(results):4d} {count['killed']:6d} {count['proved']:6d} "
+          f"{count['survived']:8d} {count['no-build']:8d} {count['timeout']:7d}")
     for row, (status, check, _, _) in results:
         note = row.get("note", "-")
-        if status == "survived" and (note.startswith("waived") or note.startswith("equivalent")):
+        if status == "survived" and note.startswith("waived"):
             print(f"{row['id']}: survived, {note}")
-        elif status != "killed":
+        elif status not in ("killed", "proved"):
             failed = True
             print(f"{row['id']}: {status} {check}")
     print(f"results in {out}, {(time.time() - start) / 60:.1f} minutes")
