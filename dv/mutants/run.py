@@ -340,6 +340,9 @@ def main():
     if args.kinds:
         kinds = set(args.kinds.split(","))
         rows = [r for r in rows if r["test"].split(":", 1)[0] in kinds]
+    if not rows:
+        print("no rows selected")
+        return 1
 
     waived = [r for r in draw.read_table(pathlib.Path(args.table))[1]
               if r.get("note", "").startswith("waived")]
