@@ -45,6 +45,10 @@ Testbench                              Checks
 =====================================  ===============================================
 dv/unit/secded                         Every single flip corrected, double flips
                                        detected, at widths 9, 32, 64, 70 and 96
+dv/unit/spad_bank                      Read-after-write order of one RAM bank against
+                                       a reference memory and SECDED encoder: held
+                                       write answered only for its own address,
+                                       one-port and two-port halves
 dv/unit/xform                          V fill against a reference transform, padding
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and
@@ -77,6 +81,13 @@ act_fill_rate                          Read beats in at least 90% of cycles whil
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job
+stride_limits                          Pixel strides of 2^16 bytes and more: row
+                                       strides one below the product and products
+                                       past 2^32 end with BAD_STRIDE, exact row
+                                       strides run and are checked
+vfill_ready_hold                       Transform ready held low for random stretches;
+                                       every V fill command is held until taken and
+                                       the output is exact (C from 65 to 200)
 =====================================  ===============================================
 
 2.4 Mutants
@@ -86,27 +97,72 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs:
 one-line RTL faults drawn once with shuf (seed kestrel) across the seven built
 units, 15 in control logic and 15 in datapath. ``dv/mutants/draw.py`` lists and
 classifies the candidate lines and picks each fault from its fixed operator
-list. ``make mutants`` applies each fault to a copy under ``build/mut`` and runs
-its test, the unit testbench or the named top-level test on all of its seeds. A
-failing test, including the cycle watchdog, kills the mutant. A build error or
-a wall-clock time-out does not. ``make mutants`` is not part of CI yet.
+list. ``dv/mutants/run.py`` applies each fault to a copy under the build folder
+and runs its test. The test is a unit testbench, a top-level test on all of its
+seeds, or an eqy proof (``eqy:<row>``, configured in ``dv/mutants/eqy``) that
+the clean and the mutated unit are equivalent. A failing test, including the
+cycle watchdog and the bound assertions, kills the mutant. A build error or a
+wall-clock time-out does not, and neither does an eqy run that ends without
+PASS.
 
-One run of ``make mutants`` killed 23 of the 30 mutants, and the table below
-lists the survivors. None has a new test or an equivalence proof yet, and none
-is waived.
+The first run of ``make mutants`` killed 23 of the 30 mutants. The seven
+survivors were dealt with as listed below.
 
-======  ===========  ======================================================
-Row     Unit         What survives
-======  ===========  ======================================================
-m01     registers    Reset value of the descriptor-check start pulse
-m02     registers    Reset value of the check-done pulse
-m04     registers    Upper half of the output stride product stuck at zero
-                     (only strides of 2^16 bytes or more)
-m07     sequencer    V fill command accepted without its ready
-m08     sequencer    Pass tag of a bus-error log entry
-m15     scratchpads  Codeword pick of a weight double error
-m16     scratchpads  Held-write hit without its address compare
-======  ===========  ======================================================
+======  ===========  =================================  ==========================
+Row     Unit         Mutated behaviour                  Outcome
+======  ===========  =================================  ==========================
+m01     registers    Reset value of the descriptor-     Waived, reason in the
+                     check start pulse                  table
+m02     registers    Reset value of the check-done      Proved equivalent (eqy,
+                     pulse                              PDR on the job state)
+m04     registers    Upper half of the output stride    Killed by stride_limits
+                     product stuck at zero
+m07     sequencer    V fill command accepted without    Killed by vfill_ready_hold
+                     its ready                          (sequencer assertion)
+m08     sequencer    Pass tag of a bus-error log entry  Proved equivalent (eqy,
+                                                        PDR on the held reports)
+m15     scratchpads  Codeword pick of a weight double   Proved equivalent (eqy)
+                     error
+m16     scratchpads  Held-write hit without its         Killed by dv/unit/spad_bank
+                     address compare
+======  ===========  =================================  ==========================
+
+Each eqy proof was checked against a non-equivalent change of the same logic,
+which eqy reports as failing. m01 is equivalent from reset too, but its start
+pulse takes five cycles to reach the job state machine, and eqy partitions
+that take RUN, RING_TAIL and the register interface as free inputs cannot show
+that the machine is still idle by then.
+
+The mutants' share of CI is ``make mutants-ci``, which is part of the test
+command in the README. It runs the ten rows whose test is a unit testbench (m16
+and m18 to m26) and the three eqy proofs (m02, m08, m15), prints the tally per
+unit, and fails on any row that is neither killed nor proved. The runs below
+were made on the shared eight-core machine with a load average of about 24
+from other work, so their wall-clock times are several times those of an idle
+machine (the bank testbench builds in 25 s idle and took 141 s under that
+load).
+
+=====================================  ==========  ==========  ==============
+Run                                    Rows        Wall clock  CPU time
+=====================================  ==========  ==========  ==============
+Unit testbench rows, three at a time   10 killed   25.2 min    20.8 min
+eqy proof of m15                       1 proved    14 s        22 s
+eqy proof of m08                       1 proved    3.0 min     5.1 min
+eqy proof of m02                       1 proved    6.0 min     3.5 min
+=====================================  ==========  ==========  ==============
+
+The 17 top-level rows (m01, m03 to m07, m09 to m14, m17, m27 to m30) stay
+outside CI and run only under ``make mutants``, because each needs its own
+build of the top-level testbench. On a nearly idle machine (load average
+about 2) the clean build took 3 min 40 s with three compile jobs. Under the
+load above the clean build took 358 s and the rebuilds for m04 and m07 took
+466 s and 527 s, although ccache (installed through apt) held the clean
+build's objects. A one-line RTL change makes Verilator regenerate the whole
+model, and 18 of the 52 compiler calls of the two rebuilds still missed the
+cache, so a rebuild cost no less than a clean build. Seventeen such builds,
+three at a time, need well over the ten minutes that CI aims at, even on an
+idle machine. Lowering the C++ optimization of these builds was not
+measured.
 
 3 Planned tests
 ===============

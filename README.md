@@ -39,7 +39,7 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,655 cycles) | `make test` (`dense_target`) |
-| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
+| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (10 unit rows killed, m02, m08 and m15 proved) and `make mutants` on m04 and m07; the other 14 top-level kills are from the first run |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 
 ## Synthesis
@@ -65,11 +65,13 @@ reason, in `dv/known_issues.txt`.
 
 ## Running
 
-Verilator 5.052, slang, Yosys with read_slang, Verible and Python 3.11 with
-NumPy, onnx 1.24.0, onnxruntime 1.32.0 and pytest are needed. `.ci/run`
+Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, Verible
+and Python 3.11 with NumPy, onnx 1.24.0, onnxruntime 1.32.0 and pytest are needed. `.ci/run`
 installs the Python packages, checks the tools and runs the test command:
 
-    make lint elab test
+    make lint elab test mutants-ci
+
+`make mutants` uses ccache for its testbench rebuilds when it is installed.
 
 | Target | What it runs |
 |---|---|
@@ -77,7 +79,8 @@ installs the Python packages, checks the tools and runs the test command:
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
-| `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
+| `mutants-ci` | The mutant rows whose test is a unit testbench or an eqy proof, with their tally |
+| `mutants` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI, because each top-level row rebuilds the testbench) |
 
 ## Documents
 
