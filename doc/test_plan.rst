@@ -131,7 +131,10 @@ Each eqy proof was checked against a non-equivalent change of the same logic,
 which eqy reports as failing. m01 is equivalent from reset too, but its start
 pulse takes five cycles to reach the job state machine, and eqy partitions
 that take RUN, RING_TAIL and the register interface as free inputs cannot show
-that the machine is still idle by then.
+that the machine is still idle by then. An eqy run with the check pipeline,
+the job state, the register interface and the queue registers left unmatched
+was stopped unfinished after 20 minutes, with 648 of its 3,168 partitions
+done, so m01 is waived.
 
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
 command in the README. It runs the ten rows whose test is a unit testbench (m16

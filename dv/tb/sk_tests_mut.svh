@@ -29,7 +29,7 @@ class sk_tests_mut;
   // half of the stride in its product, and products past 2^32
   task stride_limits();
     sk_layer     layer = new("wide_strides");
-    int unsigned words       [16];
+    int unsigned words                       [16];
     int unsigned entries = 4;
     int unsigned index = 0;
     int unsigned value;
@@ -104,9 +104,10 @@ class sk_tests_mut;
       env.wait_head((index + 1) % entries, 20_000, reached);
       if (!reached) return;
       env.read(sk_reg::status, value);
-      sk_report::check(value == ((sk_reg::result_bad_stride << sk_reg::status_result_shift) |
-                                 sk_reg::status_halted), $sformatf(
-                       "%s: STATUS 0x%08h, expected BAD_STRIDE and HALTED", name, value));
+      sk_report::check(
+          value == ((sk_reg::result_bad_stride << sk_reg::status_result_shift) |
+                                 sk_reg::status_halted),
+          $sformatf("%s: STATUS 0x%08h, expected BAD_STRIDE and HALTED", name, value));
       sk_report::check(env.mem.aw_log.size() == 0, $sformatf(
                        "%s: %0d writes issued", name, env.mem.aw_log.size()));
       env.write(sk_reg::irq_status, sk_reg::irq_error);
@@ -122,7 +123,7 @@ class sk_tests_mut;
   // random stretches, so the sequencer must hold each command until it is
   // taken. Layers have C above 64, so a pass has several chunks.
   task vfill_ready_hold();
-    sk_layer     jobs                [$];
+    sk_layer     jobs            [$];
     int unsigned count = 4;
     int unsigned entries = 3;
     int unsigned held_offers = 0;
@@ -182,12 +183,10 @@ class sk_tests_mut;
     tests.run_jobs(jobs, entries);
     running = 0;
     env.cycles(2);
-    sk_report::note($sformatf("V fill commands taken %0d, cycles offered and held %0d", taken,
-                              held_offers));
-    sk_report::check(held_offers > 0 && taken > 0, $sformatf(
-                     "V fill commands held while ready was low: %0d cycles, %0d taken",
-                     held_offers,
-                     taken
-                     ));
+    sk_report::note($sformatf(
+                    "V fill commands taken %0d, cycles offered and held %0d", taken, held_offers));
+    sk_report::check(
+        held_offers > 0 && taken > 0, $sformatf(
+        "V fill commands held while ready was low: %0d cycles, %0d taken", held_offers, taken));
   endtask
 endclass

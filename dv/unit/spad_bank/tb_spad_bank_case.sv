@@ -90,9 +90,9 @@ module tb_spad_bank_case #(
   endfunction
 
   function automatic logic [CW-1:0] reference_code(input logic [DW-1:0] data);
-    logic [  CW-1:0] code;
+    logic [CW-1:0] code;
     logic [127:0] lane;
-    logic [  9:0] check;
+    logic [9:0] check;
     code = '0;
     for (int l = 0; l < LANES; l++) begin
       lane = '0;
@@ -149,8 +149,13 @@ module tb_spad_bank_case #(
     else begin
       failed++;
       if (failed <= 10)
-        $display("FAIL half %0d addr %0d: read 0x%0h, expected data 0x%0h", half,
-                 expect_addr[half], seen, expect_data[half]);
+        $display(
+            "FAIL half %0d addr %0d: read 0x%0h, expected data 0x%0h",
+            half,
+            expect_addr[half],
+            seen,
+            expect_data[half]
+        );
     end
   endtask
 
@@ -182,7 +187,7 @@ module tb_spad_bank_case #(
       // writes old enough to be seen
       for (int h = 0; h < 2; h++) begin
         while (pending_cycle[h].size() > 0 && cycle - pending_cycle[h][0] >= SEEN_AFTER) begin
-          mem[h][pending_addr[h][0]] = pending_data[h][0];
+          mem[h][pending_addr[h][0]]   = pending_data[h][0];
           known[h][pending_addr[h][0]] = 1;
           void'(pending_cycle[h].pop_front());
           void'(pending_addr[h].pop_front());
@@ -201,7 +206,7 @@ module tb_spad_bank_case #(
         wh = $urandom_range(1);
         if (mode[wh] != 1) wh = 1 - wh;
         if (mode[wh] == 1 && $urandom_range(3) != 0) begin
-          wr_en = 1;
+          wr_en   = 1;
           wr_half = wh[0];
           wr_addr = AW'($urandom_range(DEPTH - 1));
           wr_data = random_word();
@@ -209,7 +214,7 @@ module tb_spad_bank_case #(
           pending_addr[wh].push_back(int'(wr_addr));
           pending_data[wh].push_back(wr_data);
           last_wr_cycle[wh] = cycle;
-          last_wr_addr[wh] = int'(wr_addr);
+          last_wr_addr[wh]  = int'(wr_addr);
         end
       end
       for (int h = 0; h < 2; h++) begin
@@ -238,12 +243,12 @@ module tb_spad_bank_case #(
     @(negedge clk);
     for (int h = 0; h < 2; h++) if (expect_valid[h]) judge(h);
     for (int h = 0; h < 2; h++) begin
-      $display("half %0d: %0d reads of the address written the cycle before, %0d of another",
-               h, near_same[h], near_other[h]);
+      $display("half %0d: %0d reads of the address written the cycle before, %0d of another", h,
+               near_same[h], near_other[h]);
       if (near_same[h] == 0 || near_other[h] == 0) begin
         failed++;
-        $display("FAIL half %0d: no read in the cycle after a write, on its address and on another",
-                 h);
+        $display(
+            "FAIL half %0d: no read in the cycle after a write, on its address and on another", h);
       end
     end
     done = 1;
