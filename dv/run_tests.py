@@ -39,6 +39,8 @@ SEEDS = {
     "detect_xform_addr": [("minnow", 157), ("roach", 163)],
     "detect_acc_tag": [("tench", 167), ("bream", 173)],
     "detect_decoded": [("dace", 179), ("rudd", 181)],
+    "stride_limits": [("kite", 109)],
+    "vfill_ready_hold": [("wren", 113), ("finch", 127)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

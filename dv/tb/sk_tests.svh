@@ -31,6 +31,7 @@ class sk_tests;
         if (!found) fault_tests(name, found);
         if (!found) retry_tests(name, found);
         if (!found) detect_tests(name, found);
+        if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
       end
     endcase
