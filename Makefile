@@ -19,17 +19,19 @@ VL_ROOT    := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 # ---------------------------------------------------------------------------
 TB_TOP     := sk_tb_top
 TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/sk_tb.f
-TB_C       := dv/tb/sk_regs_dpi.c dv/model/sk_model.c dv/model/sk_model_dpi.c
+TB_C       := dv/tb/sk_regs_dpi.c dv/tb/sk_vpi_flip.c dv/model/sk_model.c dv/model/sk_model_dpi.c
+TB_VLT     := dv/tb/sk_campaign.vlt
 MODEL_C    := dv/model/sk_model.c dv/model/sk_model_dpi.c
 TB_DIR     := $(BUILD)/tb_dense
 TB_BIN     := $(TB_DIR)/V$(TB_TOP)
-VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
-              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors
+              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
+              fault_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 
@@ -60,10 +62,10 @@ test-model:
 test-unit:
 	$(MAKE) -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=$(JOBS)
 
-$(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(DENSE_F)
+$(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	mkdir -p $(TB_DIR)
 	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
-	  -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(MODEL_C) -o V$(TB_TOP)
+	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f dv/tb/sk_vpi_flip.c $(MODEL_C) -o V$(TB_TOP)
 
 test-top: $(TB_BIN)
 	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)

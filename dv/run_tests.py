@@ -33,6 +33,7 @@ SEEDS = {
     "no_hang": [("tuff", 103), ("shale", 107)],
     "fault_last_tile": [("obsidian", 71), ("pumice", 73)],
     "ram_double_errors": [("schist", 79), ("dolomite", 83)],
+    "fault_campaign": [("lichen", 113)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -13,6 +13,8 @@ package sk_tb_pkg;
   `include "sk_scoreboard.svh"
   `include "sk_fault.svh"
   `include "sk_env.svh"
+  typedef class sk_campaign;
   `include "sk_tests.svh"
+  `include "sk_campaign.svh"
 
 endpackage

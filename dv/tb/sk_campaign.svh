@@ -1,0 +1,1180 @@
+// ---------------------------------------------------------------------------
+// sk_campaign.svh : random single-bit fault campaign
+// ---------------------------------------------------------------------------
+import "DPI-C" function int sk_flip_scan(
+  input string scope,
+  input string suffix
+);
+import "DPI-C" function int sk_flip_count();
+import "DPI-C" function string sk_flip_name(input int index);
+import "DPI-C" function int sk_flip_width(input int index);
+import "DPI-C" function int sk_flip_bit(
+  input int index,
+  input int bit_index
+);
+
+// Site classes, in report order
+typedef enum int {
+  SK_FLIP_PE_PSUM,
+  SK_FLIP_PE_PROD,
+  SK_FLIP_PE_V0,
+  SK_FLIP_PE_V,
+  SK_FLIP_PE_W_ACTIVE,
+  SK_FLIP_PE_W_SHADOW,
+  SK_FLIP_PE_CONTROL,
+  SK_FLIP_CHECKSUM,
+  SK_FLIP_SKEW,
+  SK_FLIP_DESKEW,
+  SK_FLIP_ACC_STAGE,
+  SK_FLIP_ARRAY_CHECK,
+  SK_FLIP_XFORM_IN,
+  SK_FLIP_XFORM_IN_CHECK,
+  SK_FLIP_XFORM_WT,
+  SK_FLIP_OUT_XFORM,
+  SK_FLIP_OUT_CHECK,
+  SK_FLIP_RAM_ACT,
+  SK_FLIP_RAM_V,
+  SK_FLIP_RAM_WT,
+  SK_FLIP_RAM_ACC,
+  SK_FLIP_RAM_STG
+} sk_flip_class_e;
+
+typedef enum int {
+  SK_STAGE_FILL,
+  SK_STAGE_ACC,
+  SK_STAGE_DRAIN
+} sk_stage_e;
+
+// The first five are counted; the last three are not part of the campaign
+typedef enum int {
+  SK_OUTCOME_CORRECTED,
+  SK_OUTCOME_RECOVERED,
+  SK_OUTCOME_STOPPED,
+  SK_OUTCOME_HARMLESS,
+  SK_OUTCOME_MISSED,
+  SK_OUTCOME_UNRESOLVED,
+  SK_OUTCOME_UNREAD,
+  SK_OUTCOME_SPARE
+} sk_outcome_e;
+
+// ---------------------------------------------------------------------------
+// One flip and what it caused
+// ---------------------------------------------------------------------------
+class sk_flip;
+  int unsigned     id;
+  string           layer_name;
+  int              pass;
+  sk_flip_class_e  kind;
+  sk_stage_e       stage;
+  longint unsigned delay;
+
+  // register site, or RAM word
+  int              reg_index          = -1;
+  int              bit_index;
+  sk_fault_site    word;
+  int unsigned     write_target;
+  int unsigned     writes_seen;
+  bit              watching;
+  bit              flip_next;
+
+  // injection
+  bit              fired;
+  longint unsigned cycle;
+  string           site;
+
+  // effects
+  bit              bad;
+  int unsigned     reads;
+  int unsigned     corrections;
+  int unsigned     uncorrected_reads;
+  int unsigned     detections;
+  string           detection;
+  int unsigned     wrong_bytes;
+  int unsigned     repeat_bytes;
+  int unsigned     missing_bytes;
+  string           job_effect;
+  bit              by_time;
+  sk_outcome_e     outcome;
+
+  function bit is_ram();
+    return kind >= SK_FLIP_RAM_ACT;
+  endfunction
+
+  function bit missed();
+    return wrong_bytes != 0 || repeat_bytes != 0 || missing_bytes != 0 || job_effect != "";
+  endfunction
+
+  function string effect();
+    string text = "";
+    if (wrong_bytes != 0) text = {text, $sformatf("%0d output bytes wrong; ", wrong_bytes)};
+    if (missing_bytes != 0)
+      text = {text, $sformatf("%0d output bytes never written; ", missing_bytes)};
+    if (repeat_bytes != 0)
+      text = {text, $sformatf("%0d output bytes written twice; ", repeat_bytes)};
+    if (job_effect != "") text = {text, job_effect, "; "};
+    if (detections != 0) text = {text, $sformatf("logged %s; ", detection)};
+    if (is_ram()) text = {text, $sformatf("%0d reads, %0d corrected; ", reads, corrections)};
+    if (by_time) text = {text, "charged by time; "};
+    return (text == "") ? "no report, output exact" : text.substr(0, text.len() - 3);
+  endfunction
+endclass
+
+// ---------------------------------------------------------------------------
+// Campaign
+// ---------------------------------------------------------------------------
+class sk_campaign extends sk_tests;
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     tile_y;
+    int unsigned     tile_x;
+    int unsigned     source;
+    int unsigned     kind;
+    int unsigned     syndrome;
+  } sk_log_push_t;
+
+  typedef struct {
+    sk_flip          flip;
+    longint unsigned cycle;
+  } sk_read_t;
+
+  typedef struct {
+    int unsigned act_half;
+    int unsigned v_half;
+    int unsigned ntiles;
+    int unsigned cb0;
+    int unsigned ncb;
+    int unsigned region_ty0;
+    int unsigned region_tx0;
+    bit [95:0]   tile_y;
+    bit [95:0]   tile_x;
+  } sk_fill_t;
+
+  localparam int unsigned Classes = 22;
+  localparam int unsigned FlipTarget = 2000;
+  localparam int unsigned TargetJobs = 4;
+  localparam int unsigned CorrectionWindow = 12;
+
+  // Share of the flips per site class, in percent: array registers 50,
+  // transform pipelines and their checks 25, RAM words 25. Inside a class
+  // every bit of every register is equally likely; a RAM flip takes a random
+  // bit of a random word that the pass reads after the flip.
+  static function int unsigned class_share(int kind);
+    case (kind)
+      SK_FLIP_PE_PSUM:        return 8;
+      SK_FLIP_PE_PROD:        return 5;
+      SK_FLIP_PE_V0:          return 4;
+      SK_FLIP_PE_V:           return 5;
+      SK_FLIP_PE_W_ACTIVE:    return 5;
+      SK_FLIP_PE_W_SHADOW:    return 4;
+      SK_FLIP_PE_CONTROL:     return 3;
+      SK_FLIP_CHECKSUM:       return 4;
+      SK_FLIP_SKEW:           return 3;
+      SK_FLIP_DESKEW:         return 3;
+      SK_FLIP_ACC_STAGE:      return 4;
+      SK_FLIP_ARRAY_CHECK:    return 2;
+      SK_FLIP_XFORM_IN:       return 7;
+      SK_FLIP_XFORM_IN_CHECK: return 3;
+      SK_FLIP_XFORM_WT:       return 6;
+      SK_FLIP_OUT_XFORM:      return 5;
+      SK_FLIP_OUT_CHECK:      return 4;
+      SK_FLIP_RAM_ACT:        return 5;
+      SK_FLIP_RAM_V:          return 5;
+      SK_FLIP_RAM_WT:         return 5;
+      SK_FLIP_RAM_ACC:        return 5;
+      default:                return 5;
+    endcase
+  endfunction
+
+  static function string class_name(int kind);
+    case (kind)
+      SK_FLIP_PE_PSUM:        return "PE partial sum";
+      SK_FLIP_PE_PROD:        return "PE product";
+      SK_FLIP_PE_V0:          return "PE V, column 0";
+      SK_FLIP_PE_V:           return "PE V, columns 1-8";
+      SK_FLIP_PE_W_ACTIVE:    return "PE active weight";
+      SK_FLIP_PE_W_SHADOW:    return "PE shadow weight";
+      SK_FLIP_PE_CONTROL:     return "PE valid and swap";
+      SK_FLIP_CHECKSUM:       return "checksum column";
+      SK_FLIP_SKEW:           return "skew and weight delay";
+      SK_FLIP_DESKEW:         return "deskew";
+      SK_FLIP_ACC_STAGE:      return "accumulate stage";
+      SK_FLIP_ARRAY_CHECK:    return "array checks";
+      SK_FLIP_XFORM_IN:       return "input transform";
+      SK_FLIP_XFORM_IN_CHECK: return "input sum check";
+      SK_FLIP_XFORM_WT:       return "weight transform";
+      SK_FLIP_OUT_XFORM:      return "output transform";
+      SK_FLIP_OUT_CHECK:      return "output checks";
+      SK_FLIP_RAM_ACT:        return "activation RAM";
+      SK_FLIP_RAM_V:          return "V RAM";
+      SK_FLIP_RAM_WT:         return "weight RAM";
+      SK_FLIP_RAM_ACC:        return "accumulator RAM";
+      default:                return "staging RAM";
+    endcase
+  endfunction
+
+  // register sites per class
+  int              class_regs        [Classes] [$];
+  longint unsigned class_ends        [Classes] [$];
+  longint unsigned class_bits        [Classes];
+
+  // totals
+  sk_flip          counted           [      $];
+  int unsigned     tally             [Classes] [8];
+  int unsigned     not_counted       [      8];
+  int unsigned     jobs;
+  int unsigned     flip_serial;
+  int unsigned     stray_corrections;
+  longint unsigned campaign_cycles;
+
+  // state of the job in progress
+  sk_layer         job;
+  sk_pass_t        job_passes        [      $];
+  int              job_pass_of       [     ];
+  int unsigned     job_tiles_x;
+  sk_flip          job_flips         [      $];
+  sk_flip          pass_flip         [     ];
+  bit              watch_on;
+  bit              watch_running;
+  bit              detected;
+  longint unsigned fill_start        [      $];
+  longint unsigned acc_start         [      $];
+  longint unsigned drain_start       [      $];
+  sk_fill_t        fills             [      $];
+  int unsigned     acc_half          [      $];
+  int unsigned     drain_stg_half    [      $];
+  bit              in_acc;
+  int unsigned     weight_half;
+  int unsigned     write_outs;
+  sk_log_push_t    pushes            [      $];
+  sk_read_t        pending_reads     [      $];
+  longint unsigned corr_seen;
+
+  function new(sk_env environment);
+    super.new(environment);
+  endfunction
+
+  static task dispatch(sk_env environment, string name, output bit found);
+    sk_campaign campaign;
+    found = name == "fault_campaign";
+    if (!found) return;
+    campaign = new(environment);
+    campaign.fault_campaign();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Register sites
+  // -------------------------------------------------------------------------
+  static function int find(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return i;
+    end
+    return -1;
+  endfunction
+
+  // Index in the brackets after key, as in g_col[3]
+  static function int index_after(string text, string key);
+    int at = find(text, {key, "["});
+    int value = 0;
+    if (at < 0) return -1;
+    for (int i = at + key.len() + 1; i < text.len() && text[i] != "]"; i++)
+    value = value * 10 + int'(text[i] - "0");
+    return value;
+  endfunction
+
+  static function string leaf(string text);
+    for (int i = text.len() - 1; i >= 0; i--) begin
+      if (text[i] == ".") return text.substr(i + 1, text.len() - 1);
+    end
+    return text;
+  endfunction
+
+  function sk_flip_class_e cluster_class(string name);
+    string reg_name = leaf(name);
+    int    col = index_after(name, "g_col");
+
+    if (find(name, ".u_pe.") >= 0) begin
+      if (reg_name == "v_reg") return (col == 0) ? SK_FLIP_PE_V0 : SK_FLIP_PE_V;
+      if (reg_name == "v_valid_reg" || reg_name == "v_swap_reg") return SK_FLIP_PE_CONTROL;
+      if (col == 8) return SK_FLIP_CHECKSUM;
+      if (reg_name == "psum_reg") return SK_FLIP_PE_PSUM;
+      if (reg_name == "prod_reg") return SK_FLIP_PE_PROD;
+      if (reg_name == "w_active_reg") return SK_FLIP_PE_W_ACTIVE;
+      return SK_FLIP_PE_W_SHADOW;
+    end
+    if (find(name, ".u_acc_stage.") >= 0) return SK_FLIP_ACC_STAGE;
+    if (find(name, "g_deskew") >= 0) return SK_FLIP_DESKEW;
+    if (find(name, "g_parity") >= 0 || find(name, "err_") >= 0) return SK_FLIP_ARRAY_CHECK;
+    if (find(name, ".u_array.") >= 0) return SK_FLIP_SKEW;
+    return SK_FLIP_ACC_STAGE;
+  endfunction
+
+  function void add_site(sk_flip_class_e kind, int index);
+    class_bits[kind] += longint'(sk_flip_width(index));
+    class_regs[kind].push_back(index);
+    class_ends[kind].push_back(class_bits[kind]);
+  endfunction
+
+  // Lists every register of the target units through VPI and sorts it into
+  // its class; a unit without registers fails the campaign
+  function bit scan_sites();
+    string scopes[5] = '{
+        "sk_tb_top.u_dut.u_cluster",
+        "sk_tb_top.u_dut.u_xform.u_in",
+        "sk_tb_top.u_dut.u_xform.u_wt",
+        "sk_tb_top.u_dut.u_out.u_xform",
+        "sk_tb_top.u_dut.u_out.u_check"
+    };
+
+    foreach (scopes[s]) begin
+      int first = sk_flip_scan(scopes[s], "_reg");
+      int last = sk_flip_count();
+      if (first < 0 || last == first) begin
+        sk_report::fail($sformatf("campaign: no public registers under %s", scopes[s]));
+        return 0;
+      end
+      for (int index = first; index < last; index++) begin
+        string name = sk_flip_name(index);
+        case (s)
+          0: add_site(cluster_class(name), index);
+          1:
+          add_site((find(leaf(name), "sum") >= 0 || find(leaf(name), "xf_err"
+                   ) >= 0) ? SK_FLIP_XFORM_IN_CHECK : SK_FLIP_XFORM_IN, index);
+          2: add_site(SK_FLIP_XFORM_WT, index);
+          3: add_site(SK_FLIP_OUT_XFORM, index);
+          default: add_site(SK_FLIP_OUT_CHECK, index);
+        endcase
+      end
+    end
+
+    // +SITES lists every register with its class
+    for (int kind = 0; kind < int'(SK_FLIP_RAM_ACT); kind++) begin
+      sk_report::note($sformatf(
+                      "campaign: %-22s %5d registers, %7d bits",
+                      class_name(
+                          kind
+                      ),
+                      class_regs[kind].size(),
+                      class_bits[kind]
+                      ));
+      if ($test$plusargs("SITES"))
+        foreach (class_regs[kind][i])
+        $display(
+            "  site %s: %s (%0d bits)",
+            class_name(
+                kind
+            ),
+            sk_flip_name(
+                class_regs[kind][i]
+            ),
+            sk_flip_width(
+                class_regs[kind][i]
+            )
+        );
+    end
+    for (int kind = 0; kind < int'(SK_FLIP_RAM_ACT); kind++) begin
+      if (class_bits[kind] == 0) begin
+        sk_report::fail($sformatf("campaign: no register in class %s", class_name(kind)));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function void pick_register(sk_flip flip);
+    longint unsigned target = {$urandom, $urandom} % class_bits[flip.kind];
+    int              low = 0;
+    int              high = class_regs[flip.kind].size() - 1;
+    longint unsigned start;
+
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (class_ends[flip.kind][middle] > target) high = middle;
+      else low = middle + 1;
+    end
+    start = (low == 0) ? 0 : class_ends[flip.kind][low-1];
+    flip.reg_index = class_regs[flip.kind][low];
+    flip.bit_index = int'(target - start);
+    flip.site = sk_flip_name(flip.reg_index);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Flip plan
+  // -------------------------------------------------------------------------
+  static function sk_stage_e stage_of(sk_flip_class_e kind);
+    case (kind)
+      SK_FLIP_XFORM_IN, SK_FLIP_XFORM_IN_CHECK, SK_FLIP_RAM_ACT, SK_FLIP_RAM_V:
+      return SK_STAGE_FILL;
+      SK_FLIP_OUT_XFORM, SK_FLIP_OUT_CHECK, SK_FLIP_RAM_STG: return SK_STAGE_DRAIN;
+      default: return SK_STAGE_ACC;
+    endcase
+  endfunction
+
+  function sk_flip_class_e draw_class();
+    int unsigned pick = $urandom_range(0, 99);
+    for (int kind = 0; kind < Classes; kind++) begin
+      if (pick < class_share(kind)) return sk_flip_class_e'(kind);
+      pick -= class_share(kind);
+    end
+    return SK_FLIP_PE_PSUM;
+  endfunction
+
+  // Cycles after the start of its stage at which the pass's flip falls,
+  // drawn over the stage's length for this layer
+  function longint unsigned draw_delay(sk_flip flip, sk_pass_t pass);
+    longint unsigned ncb = job.cb_count;
+    longint unsigned nkb = pass.nkb;
+    longint unsigned ntiles = pass.ntiles;
+    case (flip.kind)
+      SK_FLIP_RAM_ACT, SK_FLIP_RAM_V, SK_FLIP_RAM_ACC, SK_FLIP_RAM_STG: return 0;
+      default: ;
+    endcase
+    case (flip.stage)
+      SK_STAGE_FILL: return $urandom_range(0, int'(ntiles * ncb + 10));
+      SK_STAGE_ACC: return $urandom_range(0, int'(8 * nkb * ncb + 16));
+      default: return $urandom_range(0, int'(3 * ntiles * nkb + 20));
+    endcase
+  endfunction
+
+  function void plan_job(int first_pass);
+    job_flips.delete();
+    pass_flip = new[job_passes.size()];
+    for (int p = first_pass; p < job_passes.size(); p++) begin
+      sk_flip flip = new();
+      flip.id         = ++flip_serial;
+      flip.layer_name = job.name;
+      flip.pass       = p;
+      flip.kind       = draw_class();
+      flip.stage      = stage_of(flip.kind);
+      flip.delay      = draw_delay(flip, job_passes[p]);
+      if (!flip.is_ram()) pick_register(flip);
+      pass_flip[p] = flip;
+      job_flips.push_back(flip);
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // RAM words
+  // -------------------------------------------------------------------------
+  // Activation word of one pixel of one of the pass's tile windows, in the
+  // bank and address of the bank mapping
+  function sk_fault_site act_word(sk_fill_t fill);
+    int unsigned width;
+    int unsigned height;
+    int unsigned bank_cols;
+    int          pad = (job.op == 1) ? 1 : 0;
+
+    region_shape(job.cb_count, width, height, bank_cols);
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      int unsigned slot = $urandom_range(0, fill.ntiles - 1);
+      int          ty = int'(fill.tile_y[12*slot+:12]);
+      int          tx = int'(fill.tile_x[12*slot+:12]);
+      int          iy = 2 * ty - pad + $urandom_range(0, 3);
+      int          ix = 2 * tx - pad + $urandom_range(0, 3);
+      int          ly = iy - (2 * int'(fill.region_ty0) - pad);
+      int          lx = ix - (2 * int'(fill.region_tx0) - pad);
+      int          cb = int'(fill.cb0) + $urandom_range(0, fill.ncb - 1);
+      int          bank;
+      int          addr;
+      if (iy < 0 || ix < 0 || iy >= int'(job.h) || ix >= int'(job.w)) continue;
+      bank = 4 * (ly % 4) + ((lx + cb) % 4);
+      addr = ((ly / 4) * int'(bank_cols) + lx / 4) * int'(job.cb_count) + cb;
+      return sk_fault::ram_word(SK_SITE_ACT, bank, int'(fill.act_half), addr, '{0});
+    end
+    return null;
+  endfunction
+
+  // Picks the word of a RAM flip when its pass reaches the stage
+  function void place_word(sk_flip flip);
+    sk_pass_t    pass = job_passes[flip.pass];
+    int unsigned slot = $urandom_range(0, pass.ntiles - 1);
+    int unsigned kb = $urandom_range(0, pass.nkb - 1);
+    int unsigned array = $urandom_range(0, 15);
+    int unsigned width;
+
+    case (flip.kind)
+      SK_FLIP_RAM_ACT: begin
+        flip.word = act_word(fills[flip.pass]);
+        width = 72;
+      end
+      SK_FLIP_RAM_V: begin
+        flip.word = sk_fault::ram_word(
+            SK_SITE_V,
+            array,
+            int'(fills[flip.pass].v_half),
+            int'($urandom_range(
+                0, fills[flip.pass].ncb - 1
+            ) * 8 + slot),
+            '{0}
+        );
+        flip.write_target = 1;
+        width = 104;
+      end
+      SK_FLIP_RAM_WT: begin
+        flip.word = sk_fault::ram_word(
+            SK_SITE_WT,
+            0,
+            int'(weight_half),
+            int'($urandom_range(
+                0, pass.nkb * job.cb_count * 8 - 1
+            )),
+            '{0}
+        );
+        width = 648;
+      end
+      SK_FLIP_RAM_ACC: begin
+        flip.word = sk_fault::ram_word(SK_SITE_ACC, array, int'(acc_half[flip.pass]),
+                                       int'(slot * 8 + kb), '{0});
+        flip.write_target = $urandom_range(1, job.cb_count);
+        width = 365;
+      end
+      default: begin
+        flip.word = sk_fault::ram_word(SK_SITE_STG, 0, int'(drain_stg_half[flip.pass]),
+                                       int'(slot * 8 + kb), '{0});
+        flip.write_target = 1;
+        width = 288;
+      end
+    endcase
+    if (flip.word == null) return;
+    flip.bit_index = $urandom_range(0, width - 1);
+    flip.word.bits = '{flip.bit_index};
+    flip.site = flip.word.describe();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Monitor of one job
+  // -------------------------------------------------------------------------
+  function void clear_job_watch();
+    fill_start.delete();
+    acc_start.delete();
+    drain_start.delete();
+    fills.delete();
+    acc_half.delete();
+    drain_stg_half.delete();
+    pushes.delete();
+    pending_reads.delete();
+    in_acc      = 0;
+    detected    = 0;
+    write_outs  = 0;
+    weight_half = 0;
+    corr_seen   = 0;
+  endfunction
+
+  // Interface events at the top level, sampled on the falling edge for the
+  // rising edge that follows
+  function void sample_events();
+    if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
+      sk_fill_t fill;
+      fill.act_half   = sk_tb_top.u_dut.vf_act_half;
+      fill.v_half     = sk_tb_top.u_dut.vf_v_half;
+      fill.ntiles     = sk_tb_top.u_dut.vf_ntiles;
+      fill.cb0        = sk_tb_top.u_dut.vf_cb0;
+      fill.ncb        = sk_tb_top.u_dut.vf_ncb;
+      fill.region_ty0 = sk_tb_top.u_dut.vf_reg_ty0;
+      fill.region_tx0 = sk_tb_top.u_dut.vf_reg_tx0;
+      fill.tile_y     = sk_tb_top.u_dut.vf_tile_y;
+      fill.tile_x     = sk_tb_top.u_dut.vf_tile_x;
+      fills.push_back(fill);
+      fill_start.push_back(env.sys.cycle);
+    end
+    if (sk_tb_top.u_dut.wt_rd_en) weight_half = sk_tb_top.u_dut.wt_rd_half;
+    if (sk_tb_top.u_dut.cl_in_valid) begin
+      if (!in_acc) begin
+        acc_start.push_back(env.sys.cycle);
+        acc_half.push_back(sk_tb_top.u_dut.cl_in_acc_half);
+      end
+      in_acc = !sk_tb_top.u_dut.cl_in_last;
+    end
+    if (sk_tb_top.u_dut.dr_valid && sk_tb_top.u_dut.dr_ready) begin
+      drain_start.push_back(env.sys.cycle);
+      drain_stg_half.push_back(sk_tb_top.u_dut.dr_stg_half);
+    end
+    if (sk_tb_top.u_dut.wo_valid && sk_tb_top.u_dut.wo_ready) write_outs++;
+    if (sk_tb_top.u_dut.log_valid) begin
+      sk_log_push_t push;
+      push.cycle    = env.sys.cycle;
+      push.tile_y   = sk_tb_top.u_dut.log_tile_y;
+      push.tile_x   = sk_tb_top.u_dut.log_tile_x;
+      push.source   = sk_tb_top.u_dut.log_src;
+      push.kind     = sk_tb_top.u_dut.log_kind;
+      push.syndrome = sk_tb_top.u_dut.log_syndrome;
+      pushes.push_back(push);
+      detected = 1;
+    end
+  endfunction
+
+  function bit stage_started(sk_flip flip, output longint unsigned start);
+    start = 0;
+    case (flip.stage)
+      SK_STAGE_FILL:
+      if (flip.pass < fill_start.size()) start = fill_start[flip.pass];
+      else return 0;
+      SK_STAGE_ACC:
+      if (flip.pass < acc_start.size()) start = acc_start[flip.pass];
+      else return 0;
+      default:
+      if (flip.pass < drain_start.size()) start = drain_start[flip.pass];
+      else return 0;
+    endcase
+    return 1;
+  endfunction
+
+  task fire(sk_flip flip);
+    flip.fired = 1;
+    flip.cycle = env.sys.cycle;
+    if (flip.is_ram()) begin
+      fault.flip(flip.word);
+      flip.bad = 1;
+    end else if (sk_flip_bit(flip.reg_index, flip.bit_index) < 0) begin
+      sk_report::fail($sformatf(
+                      "campaign: VPI refused a flip of %s bit %0d", flip.site, flip.bit_index));
+    end
+  endtask
+
+  // Flips that fall due, and RAM words waiting for their write. Nothing new
+  // is flipped once a detection has been logged, because the passes after
+  // it are discarded or rerun.
+  task inject();
+    foreach (job_flips[i]) begin
+      sk_flip          flip = job_flips[i];
+      longint unsigned start;
+      bit              rd;
+      bit              wr;
+      int              raddr;
+      int              waddr;
+
+      if (flip.flip_next) begin
+        flip.flip_next = 0;
+        fire(flip);
+      end
+      if (flip.fired || detected) continue;
+
+      if (flip.watching) begin
+        fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
+        if (wr && waddr == flip.word.addr && ++flip.writes_seen == flip.write_target)
+          flip.flip_next = 1;
+        continue;
+      end
+      if (flip.word != null || !stage_started(flip, start)) continue;
+      if (env.sys.cycle < start + flip.delay) continue;
+
+      if (flip.is_ram()) begin
+        place_word(flip);
+        if (flip.word == null) continue;
+        if (flip.write_target != 0) flip.watching = 1;
+        else fire(flip);
+      end else begin
+        fire(flip);
+      end
+    end
+  endtask
+
+  // Every read of a flipped word expects one correction; a write ends the
+  // flip
+  function void watch_words();
+    foreach (job_flips[i]) begin
+      sk_flip   flip = job_flips[i];
+      bit       rd;
+      bit       wr;
+      int       raddr;
+      int       waddr;
+      sk_read_t read;
+
+      if (!flip.bad) continue;
+      fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
+      if (rd && raddr == flip.word.addr) begin
+        flip.reads++;
+        read.flip  = flip;
+        read.cycle = env.sys.cycle;
+        pending_reads.push_back(read);
+      end
+      if (wr && waddr == flip.word.addr) flip.bad = 0;
+    end
+  endfunction
+
+  function void match_corrections();
+    int unsigned count = sk_tb_top.u_dut.corr_inc;
+    corr_seen += count;
+    while (pending_reads.size() != 0
+           && (count != 0 || env.sys.cycle - pending_reads[0].cycle > CorrectionWindow)) begin
+      sk_read_t read = pending_reads.pop_front();
+      if (env.sys.cycle - read.cycle > CorrectionWindow) begin
+        read.flip.uncorrected_reads++;
+      end else begin
+        read.flip.corrections++;
+        count--;
+      end
+    end
+    stray_corrections += count;
+  endfunction
+
+  task watch_job();
+    watch_running = 1;
+    while (watch_on) begin
+      @(negedge env.sys.clk);
+      sample_events();
+      inject();
+      watch_words();
+      match_corrections();
+    end
+    watch_running = 0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Attribution
+  // -------------------------------------------------------------------------
+  function int pass_of(int unsigned tile_y, int unsigned tile_x);
+    int unsigned index = tile_y * job_tiles_x + tile_x;
+    if (index >= job_pass_of.size()) return -1;
+    return job_pass_of[index];
+  endfunction
+
+  static function bit kind_fits(sk_flip flip, int unsigned kind);
+    case (kind)
+      0, 4: return !flip.is_ram() && flip.stage != SK_STAGE_FILL;
+      1: return !flip.is_ram() && flip.stage != SK_STAGE_DRAIN;
+      2: return !flip.is_ram() && flip.stage == SK_STAGE_FILL;
+      3: return !flip.is_ram() && flip.stage == SK_STAGE_DRAIN;
+      5: return flip.is_ram();
+      default: return 0;
+    endcase
+  endfunction
+
+  function sk_flip fired_flip(int pass);
+    if (pass < 0 || pass >= pass_flip.size()) return null;
+    if (pass_flip[pass] == null || !pass_flip[pass].fired) return null;
+    return pass_flip[pass];
+  endfunction
+
+  // Latest flip injected before the given cycle
+  function sk_flip latest_before(longint unsigned cycle);
+    sk_flip found;
+    foreach (job_flips[i]) begin
+      if (job_flips[i].fired && job_flips[i].cycle <= cycle
+          && (found == null || job_flips[i].cycle > found.cycle))
+        found = job_flips[i];
+    end
+    return found;
+  endfunction
+
+  // A detection belongs to the flip of the pass that owns the logged tile.
+  // The pass after it is tried as well, because a report can carry the tile
+  // of the previous pass, and the source and kind must suit the site.
+  function sk_flip charge_detection(sk_log_push_t push);
+    int     pass = pass_of(push.tile_y, push.tile_x);
+    int     tries                                    [3] = '{pass, pass + 1, pass - 1};
+    sk_flip flip;
+
+    foreach (tries[i]) begin
+      flip = fired_flip(tries[i]);
+      if (flip != null && flip.cycle <= push.cycle && kind_fits(flip, push.kind)) return flip;
+    end
+    flip = fired_flip(pass);
+    if (flip != null && flip.cycle <= push.cycle) return flip;
+    flip = latest_before(push.cycle);
+    if (flip != null) flip.by_time = 1;
+    return flip;
+  endfunction
+
+  // Wrong output belongs to the flip of its pass, else to the latest flip
+  // injected before that pass's drain could end
+  function sk_flip charge_output(int pass);
+    sk_flip flip = fired_flip(pass);
+    if (flip != null) return flip;
+    for (int back = 1; back <= 2; back++) begin
+      flip = fired_flip(pass - back);
+      if (flip != null) begin
+        flip.by_time = 1;
+        return flip;
+      end
+    end
+    flip = latest_before(env.sys.cycle);
+    if (flip != null) flip.by_time = 1;
+    return flip;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // One job
+  // -------------------------------------------------------------------------
+  function void index_passes();
+    int unsigned tiles_y = (job.ho + 1) / 2;
+    job_tiles_x = (job.wo + 1) / 2;
+    layer_passes(job, job_passes);
+    job_pass_of = new[tiles_y * job_tiles_x];
+    foreach (job_pass_of[i]) job_pass_of[i] = -1;
+    foreach (job_passes[p]) begin
+      for (int unsigned slot = 0; slot < job_passes[p].ntiles; slot++)
+      job_pass_of[job_passes[p].ty[slot]*job_tiles_x+job_passes[p].tx[slot]] = p;
+    end
+  endfunction
+
+  // Four times the array, drain and fill work of every pass, so that a job
+  // stalled by a flip is found without waiting for the general job bound
+  function longint unsigned campaign_bound();
+    longint unsigned work = 0;
+    foreach (job_passes[p]) begin
+      longint unsigned nkb = job_passes[p].nkb;
+      longint unsigned ncb = job.cb_count;
+      work += 8 * nkb * ncb + 24 * nkb + 8 * ncb + 40;
+    end
+    return 10_000 + 4 * work;
+  endfunction
+
+  task run_job(sk_layer layer, int first_pass);
+    longint unsigned begun;
+    longint unsigned bound;
+    int unsigned     failed_before;
+    int unsigned     stray_before;
+    int unsigned     status;
+    int unsigned     result;
+    int unsigned     corr_count;
+    int unsigned     data0         [ $];
+    int unsigned     data1         [ $];
+    int unsigned     wrong         [];
+    int unsigned     missing       [];
+    int unsigned     repeated      [];
+    bit              written       [];
+    bit              overflow;
+    bit              ended;
+    sk_flip          charged;
+    string           job_text;
+
+    job = layer;
+    jobs++;
+    index_passes();
+    plan_job(first_pass);
+    clear_job_watch();
+
+    // Scoreboard and write-check failures of a campaign job are effects of
+    // its flips. They are classified below and taken back out of the run's
+    // tally; what no flip explains stays a failure.
+    failed_before = sk_report::failed;
+    stray_before = env.write_check.stray_bytes;
+
+    watch_on = 1;
+    fork
+      watch_job();
+    join_none
+    bound = campaign_bound();
+    begun = env.sys.cycle;
+    start_job(layer);
+    ended = 0;
+    while (!ended && env.sys.cycle - begun < bound) begin
+      env.cycles(1);
+      ended = env.sys.irq;
+    end
+    campaign_cycles += env.sys.cycle - begun;
+    watch_on = 0;
+    while (watch_running) env.cycles(1);
+    sk_report::failed = failed_before;
+
+    // hang: charged to the latest flip, and the block is reset
+    if (!ended) begin
+      charged = latest_before(env.sys.cycle);
+      if (charged != null) charged.job_effect = $sformatf("no job end within %0d cycles", bound);
+      else sk_report::fail($sformatf("campaign: %s hung with no flip injected", layer.name));
+      env.reset(4);
+      env.regs.idle();
+      env.cycles(4);
+      env.mem.clear_faults();
+      env.ring_setup(4);
+      env.write(sk_reg::irq_enable, sk_reg::irq_done | sk_reg::irq_error);
+      result   = res_timeout;
+      job_text = "hang";
+    end else begin
+      env.read(sk_reg::status, status);
+      result   = sk_reg::result_of(status);
+      job_text = result_name(result);
+      env.read(sk_reg::corr_count, corr_count);
+      sk_report::check(corr_count == corr_seen, $sformatf(
+                       "campaign: %s CORR_COUNT %0d, %0d corrections counted at the scratchpad",
+                       layer.name,
+                       corr_count,
+                       corr_seen
+                       ));
+      read_log(data0, data1, overflow);
+      clear_job_state();
+    end
+
+    // detections
+    foreach (pushes[i]) begin
+      charged = charge_detection(pushes[i]);
+      if (charged == null) begin
+        sk_report::fail($sformatf(
+                        "campaign: %s logged source %0d kind %0d with no flip injected",
+                        layer.name,
+                        pushes[i].source,
+                        pushes[i].kind
+                        ));
+        continue;
+      end
+      if (charged.detections == 0)
+        charged.detection = $sformatf(
+            "source %0d kind %0d tile (y %0d, x %0d) syndrome 0x%08h at cycle %0d",
+            pushes[i].source,
+            pushes[i].kind,
+            pushes[i].tile_y,
+            pushes[i].tile_x,
+            pushes[i].syndrome,
+            pushes[i].cycle
+        );
+      charged.detections++;
+    end
+
+    // outputs against the model, per pass
+    wrong    = new[job_passes.size()];
+    missing  = new[job_passes.size()];
+    repeated = new[job_passes.size()];
+    written  = new[job_passes.size()];
+    if (!run_model(layer)) return;
+    for (int unsigned y = 0; y < layer.ho; y++) begin
+      for (int unsigned x = 0; x < layer.wo; x++) begin
+        bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
+                         + 40'(longint'(x) * layer.out_pix_stride);
+        int pass = pass_of(y / 2, x / 2);
+        if (pass < 0) begin
+          sk_report::fail($sformatf(
+                          "campaign: %s output (y %0d, x %0d) in no pass", layer.name, y, x));
+          return;
+        end
+        for (int unsigned kk = 0; kk < layer.k; kk++) begin
+          int unsigned index = (y * layer.wo + x) * layer.k + kk;
+          if (layer.write_count[index] == 0) begin
+            if (result == sk_reg::result_ok) missing[pass]++;
+            continue;
+          end
+          written[pass] = 1;
+          if (layer.write_count[index] > 1) repeated[pass]++;
+          if (env.mem.read_byte(pixel + 40'(kk)) != model_out[index]) wrong[pass]++;
+        end
+      end
+    end
+    foreach (wrong[p]) begin
+      if (wrong[p] == 0 && missing[p] == 0 && repeated[p] == 0) continue;
+      charged = charge_output(p);
+      if (charged == null) begin
+        sk_report::fail(
+            $sformatf("campaign: %s pass %0d has wrong output with no flip injected", layer.name, p
+            ));
+        continue;
+      end
+      charged.wrong_bytes += wrong[p];
+      charged.missing_bytes += missing[p];
+      charged.repeat_bytes += repeated[p];
+    end
+    if (env.write_check.stray_bytes != stray_before) begin
+      charged = latest_before(env.sys.cycle);
+      if (charged != null)
+        charged.job_effect = $sformatf(
+            "%0d bytes written outside the output", env.write_check.stray_bytes - stray_before
+        );
+      else
+        sk_report::fail($sformatf(
+                        "campaign: %s wrote outside its output with no flip injected", layer.name));
+    end
+    if (ended && result != sk_reg::result_ok && result != res_fault) begin
+      charged = latest_before(env.sys.cycle);
+      if (charged != null) charged.job_effect = $sformatf("job ended with %s", job_text);
+    end
+    if (result == res_fault && pushes.size() == 0) begin
+      charged = latest_before(env.sys.cycle);
+      if (charged != null) charged.job_effect = "FAULT with no log entry";
+    end
+    env.write_check.remove(layer);
+    classify(result, written);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Classes
+  // -------------------------------------------------------------------------
+  task classify(int unsigned result, bit written[]);
+    foreach (job_flips[i]) begin
+      sk_flip flip = job_flips[i];
+      bit     judged;
+
+      // undo a flip that no write removed, so that no later job reads it
+      if (flip.bad) restore(flip);
+      if (!flip.fired) continue;
+
+      judged = result == sk_reg::result_ok || (flip.pass < written.size() && written[flip.pass]);
+      if (flip.missed()) flip.outcome = SK_OUTCOME_MISSED;
+      else if (flip.detections != 0)
+        flip.outcome = (result == sk_reg::result_ok) ? SK_OUTCOME_RECOVERED : SK_OUTCOME_STOPPED;
+      else if (!judged) flip.outcome = SK_OUTCOME_UNRESOLVED;
+      else if (flip.is_ram() && flip.reads == 0) flip.outcome = SK_OUTCOME_UNREAD;
+      else if (flip.is_ram() && flip.corrections != 0) flip.outcome = SK_OUTCOME_CORRECTED;
+      else flip.outcome = SK_OUTCOME_HARMLESS;
+
+      if (flip.outcome > SK_OUTCOME_MISSED) begin
+        not_counted[flip.outcome]++;
+      end else if (counted.size() >= FlipTarget) begin
+        not_counted[SK_OUTCOME_SPARE]++;
+        continue;
+      end else begin
+        counted.push_back(flip);
+        tally[flip.kind][flip.outcome]++;
+      end
+      sk_report::note($sformatf(
+                      "flip %0d: %s, %s bit %0d, cycle %0d, %s pass %0d: %s, %s",
+                      flip.id,
+                      class_name(
+                          flip.kind
+                      ),
+                      flip.site,
+                      flip.bit_index,
+                      flip.cycle,
+                      flip.layer_name,
+                      flip.pass,
+                      outcome_name(
+                          flip.outcome
+                      ),
+                      flip.effect()
+                      ));
+    end
+  endtask
+
+  task restore(sk_flip flip);
+    fault.flip(flip.word);
+    flip.bad = 0;
+  endtask
+
+  static function string outcome_name(sk_outcome_e outcome);
+    case (outcome)
+      SK_OUTCOME_CORRECTED:  return "corrected";
+      SK_OUTCOME_RECOVERED:  return "detected and recovered";
+      SK_OUTCOME_STOPPED:    return "detected and stopped";
+      SK_OUTCOME_HARMLESS:   return "harmless";
+      SK_OUTCOME_MISSED:     return "MISSED";
+      SK_OUTCOME_UNRESOLVED: return "not resolved (pass discarded by a stop)";
+      SK_OUTCOME_UNREAD:     return "not counted (word never read)";
+      default:               return "not counted (beyond the campaign)";
+    endcase
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // fault_campaign
+  // -------------------------------------------------------------------------
+  // Small random dense 3x3 layers and a few jobs on the target shape whose
+  // flips start at a random pass. Every layer has one k-group and one chunk
+  // per pass, so a tile names its pass. Channel counts stay at 40 or below
+  // in the small layers because the weight fill sets most of a job's length.
+  function sk_layer campaign_layer(int unsigned index);
+    string   name = $sformatf("campaign_%0d", index);
+    sk_layer layer;
+    if (index % 25 == 10 && index / 25 < TargetJobs)
+      return make_layer({name, "_target"}, 1, 56, 56, 64, 64, 0);
+    return make_layer(
+        name,
+        $urandom_range(
+            0, 1
+        ),
+        $urandom_range(
+            3, 18
+        ),
+        $urandom_range(
+            3, 18
+        ),
+        $urandom_range(
+            1, 40
+        ),
+        $urandom_range(
+            1, 40
+        ),
+        $urandom_range(
+            0, 1)
+    );
+  endfunction
+
+  task fault_campaign();
+    int unsigned totals       [5];
+    int unsigned missed_count;
+    real         covered;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(8, 30);
+    env.mem.write_latency = $urandom_range(8, 30);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+    if (!scan_sites()) return;
+
+    while (counted.size() < FlipTarget) begin
+      sk_layer layer = campaign_layer(jobs);
+      int      first_pass = 0;
+      layer_passes(layer, job_passes);
+      if (layer.h == 56) first_pass = $urandom_range(0, job_passes.size() - 1);
+      run_job(layer, first_pass);
+      if (jobs > 20 * FlipTarget) begin
+        sk_report::fail($sformatf(
+                        "campaign: only %0d flips counted in %0d jobs", counted.size(), jobs));
+        break;
+      end
+    end
+
+    report(totals, missed_count, covered);
+  endtask
+
+  function void report(output int unsigned totals[5], output int unsigned missed_count,
+                       output real covered);
+    int unsigned by_time = 0;
+
+    foreach (totals[o]) totals[o] = 0;
+    sk_report::note("campaign: flips per site class");
+    sk_report::note($sformatf(
+                    "  %-22s %6s %10s %10s %10s %10s %7s",
+                    "class",
+                    "flips",
+                    "corrected",
+                    "recovered",
+                    "stopped",
+                    "harmless",
+                    "missed"
+                    ));
+    for (int kind = 0; kind < Classes; kind++) begin
+      int unsigned sum = 0;
+      for (int o = 0; o < 5; o++) begin
+        sum += tally[kind][o];
+        totals[o] += tally[kind][o];
+      end
+      sk_report::note($sformatf(
+                      "  %-22s %6d %10d %10d %10d %10d %7d",
+                      class_name(
+                          kind
+                      ),
+                      sum,
+                      tally[kind][0],
+                      tally[kind][1],
+                      tally[kind][2],
+                      tally[kind][3],
+                      tally[kind][4]
+                      ));
+    end
+    missed_count = totals[SK_OUTCOME_MISSED];
+    covered = 100.0 * real'(counted.size() - missed_count) / real'(counted.size());
+
+    sk_report::note("campaign: missed flips (site, bit, cycle, layer, effect)");
+    foreach (counted[i]) begin
+      if (counted[i].outcome != SK_OUTCOME_MISSED) continue;
+      $display("MISS %s bit %0d, cycle %0d, %s pass %0d (%s): %s", counted[i].site,
+               counted[i].bit_index, counted[i].cycle, counted[i].layer_name, counted[i].pass,
+               class_name(counted[i].kind), counted[i].effect());
+    end
+
+    foreach (counted[i]) if (counted[i].by_time) by_time++;
+    $display("MEASURE fault_campaign flips %0d in %0d jobs, %0d cycles, %0d charged by time",
+             counted.size(), jobs, campaign_cycles, by_time);
+    $display(
+        "MEASURE fault_campaign corrected %0d, detected and recovered %0d, detected and stopped %0d, harmless %0d, missed %0d",
+        totals[0], totals[1], totals[2], totals[3], totals[4]);
+    $display("MEASURE fault_campaign not missed %0.2f%% (target 99%%)", covered);
+    $display(
+        "MEASURE fault_campaign not counted: %0d in passes discarded by a stop, %0d RAM words never read, %0d beyond 2,000; %0d corrections with no flipped word read",
+        not_counted[SK_OUTCOME_UNRESOLVED], not_counted[SK_OUTCOME_UNREAD],
+        not_counted[SK_OUTCOME_SPARE], stray_corrections);
+    sk_report::check(counted.size() == FlipTarget, $sformatf(
+                     "campaign: %0d flips counted, %0d needed", counted.size(), FlipTarget));
+    sk_report::check(covered >= 99.0, $sformatf(
+                     "campaign: %0.2f%% of flips corrected, detected or harmless, target 99%% (%0d missed)",
+                     covered,
+                     missed_count
+                     ));
+  endfunction
+endclass
