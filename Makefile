@@ -31,6 +31,7 @@ VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style -
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
+              retry_third_failure retry_weight_dbe retry_stages \
               fault_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top clean
