@@ -73,8 +73,8 @@ The findings are listed below.
      - Medium
      - Per-channel parity travels with V along the whole row and is checked at
        its far end.
-     - Cluster unit test with flips in column 0's V register; fault campaign
-       not built yet.
+     - Cluster unit test with flips in column 0's V register. ``fault_campaign``
+       flips the V register of every PE, with column 0 as a class of its own.
    * - DR-6
      - A 1x1 pass with a pixel in the last row of a tile fails the input sum
        check with s = (1, 1, 1, -1) on healthy data.
@@ -87,7 +87,9 @@ The findings are listed below.
      - Medium
      - The output-transform check compares the sum over k of Y with A^T (sum
        over k of M) A at full width, from an independent tree.
-     - Fault campaign flips in the upper bits of Y. Not built yet.
+     - ``fault_campaign`` flips random bits of every output-transform
+       register, Y included. A slice aimed at the upper bits of Y is not
+       built.
    * - DR-8
      - Sparse target, checksum mismatch found in the drain. The rerun needs a V
        refill and overlaps the next pass, adding more than two passes.
@@ -105,8 +107,10 @@ The findings are listed below.
      - High
      - SECDED on block lists, parity on address pipelines, and an update count
        per accumulator word checked in the drain.
-     - Update count is built and checked in every drain. Campaign and directed
-       misdirected update not built yet.
+     - Update count is built and checked in every drain. ``fault_campaign``
+       flips the accumulate-stage address and tag registers. The directed
+       misdirected update and the block lists (sparse build) are not built
+       yet.
    * - DR-10
      - Double error in the activation RAM on the target layer. Refetching the
        whole region or k-group costs far more than a tile.

@@ -92,6 +92,8 @@ retry_stages                           One transient in V fill, accumulate and
                                        12x12x64 to 64 layer: OK, exact, and the
                                        added cycles printed and held to two passes
                                        plus one refetch (DR-8, DR-10)
+fault_campaign                         2,000 single-bit flips during jobs, at least 99%
+                                       corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
 
 2.4 Mutants
@@ -123,6 +125,184 @@ m15     scratchpads  Codeword pick of a weight double error
 m16     scratchpads  Held-write hit without its address compare
 ======  ===========  ======================================================
 
+2.5 Fault campaign
+------------------
+
+``fault_campaign`` flips 2,000 single bits while jobs run and puts each flip in
+one class by what the block reports and what it writes. Register bits are
+inverted through VPI. ``dv/tb/sk_campaign.vlt`` makes the registers (names
+ending in ``_reg``) of sk_cluster, sk_array, sk_pe, sk_acc_stage, sk_xform_in,
+sk_xform_wt, sk_out_xform and sk_out_check public, ``dv/tb/sk_vpi_flip.c``
+lists them at run time under their instances, and a flip is deposited on a
+falling clock edge. RAM words are inverted by hierarchical reference with the
+helpers of ``dv/tb/sk_fault.svh``. Nothing in the RTL exists for injection, and
+no site table is generated.
+
+The jobs are small random dense 3x3 layers (H and W from 6 to 24, C and K from
+1 to 24, pad 0 or 1, packed or with stride slack) and two jobs on the target
+shape (56x56x64 to 64, pad 1). Every layer has one k-group and one chunk per
+pass, so each tile belongs to exactly one pass. The channel counts of the small
+layers are kept low because the cycles per flip grow with them. The memory
+answers after 8 to 30 cycles with ready rates of 90 to 100%.
+
+Every pass of a job gets one flip. Its site class is drawn with the shares
+below, and inside a class every register bit is equally likely. A register flip
+falls at a random cycle of the stage that uses the site in that pass (V fill,
+accumulate or drain, taken from the command interfaces at sk_top). A RAM flip
+goes into a word that the pass reads afterwards: an activation word of one of
+the pass's tile windows at the start of its V fill, a V word after the V fill
+writes it, a weight row of the k-group during accumulate, an accumulator word
+after one of its writes, and a staging word after the drain writes it. A flip
+that has not fired when a detection is logged waits until its stage starts
+again after the rewind.
+
+The site classes are listed below with their share of the flips.
+
+==========================  =====  =========================================  ==========
+Class                       Share  Registers or words                         Stage
+==========================  =====  =========================================  ==========
+PE partial sum              8%     ``psum_reg``, columns 0 to 7               Accumulate
+PE product                  5%     ``prod_reg``, columns 0 to 7               Accumulate
+PE V, column 0              4%     ``v_reg`` of the first PE of every row     Accumulate
+PE V, columns 1-8           5%     ``v_reg`` of every other PE                Accumulate
+PE active weight            5%     ``w_active_reg``, columns 0 to 7           Accumulate
+PE shadow weight            4%     ``w_shadow_reg``, columns 0 to 7           Accumulate
+PE valid and swap           3%     ``v_valid_reg``, ``v_swap_reg``            Accumulate
+Checksum column             4%     Column 8 partial sum, product, weights     Accumulate
+Skew and weight delay       3%     sk_array skew, weight delay and load       Accumulate
+Deskew                      3%     sk_array deskew                            Accumulate
+Accumulate stage            4%     sk_acc_stage, sk_cluster tags              Accumulate
+Array checks                2%     V parity results, cluster fault report     Accumulate
+Input transform             7%     sk_xform_in, outside the sum check         V fill
+Input sum check             3%     sk_xform_in sum tree and fault report      V fill
+Weight transform            6%     sk_xform_wt, checksum weights included     Accumulate
+Output transform            5%     sk_out_xform                               Drain
+Output checks               4%     sk_out_check                               Drain
+Activation RAM              5%     Word of the pass's tile windows            V fill
+V RAM                       5%     Word of the pass's chunk                   V fill
+Weight RAM                  5%     Row of the k-group                         Accumulate
+Accumulator RAM             5%     Word of the pass's half                    Accumulate
+Staging RAM                 5%     Word of the pass's half                    Drain
+==========================  =====  =========================================  ==========
+
+The stages are followed on the command interfaces at sk_top. A V fill names
+its tiles, so a V fill of a pass that was filled before marks a rewind, and
+the accumulate and drain commands after it belong to that pass and the ones
+that follow. Every fault log push is taken at sk_top with its cycle. It is
+charged to the flip of the pass that owns the logged tile, or to the flip of
+the pass after or before it when only that flip's stage suits the logged
+kind. Wrong, missing and repeated output
+bytes are charged to the flip of the pass that owns their tile. Every read of
+a flipped RAM word is seen at the RAM and must be followed by one count on the
+scratchpad's correction output within 12 cycles, and CORR_COUNT must equal the
+corrections counted in the job. A hang, a write outside the output tensor and
+a job status other than OK or FAULT are charged to the latest flip. An effect
+that no flip of its pass explains goes to the latest earlier flip and is
+marked as charged by time. The classes are listed below.
+
+======================  =======================================================
+Class                   Condition
+======================  =======================================================
+Corrected               RAM flip whose reads were corrected and counted; the
+                        pass's output is exact
+Detected and recovered  A log entry; the job ends OK with exact output
+Detected and stopped    A log entry; the job ends with FAULT
+Harmless                No report; the pass's output is written and exact
+Missed                  Wrong, missing or repeated output bytes, a hang, a write
+                        outside the output, or another end status
+======================  =======================================================
+
+Two kinds of flip are not counted, and the campaign runs until 2,000 are. A
+register flip in a pass that is rerun, or discarded by a stop, for another
+flip's detection is not judged, because its effect is thrown away. A RAM flip
+whose word is not read again before the job ends is not in the target set. The test fails when fewer
+than 99% of the 2,000 flips are corrected, detected or harmless, and every
+miss is printed with its site, bit, cycle, layer and effect.
+
+Write-check failures of a campaign job (bytes written twice or outside the
+output) are effects of its flips. They are classified as above and taken out
+of the run's tally, and an effect that no flip explains stays a failure.
+Assertions are switched off while a campaign job runs and on again between
+jobs. A flip breaks the invariants of the unit checkers by construction, and
+one stuck register can fail an assertion on every cycle until the error limit
+ends the run. Verilator switches every assertion at once, so the AXI protocol
+checkers are off during the jobs as well, and each job is judged only at the
+status, the fault log, CORR_COUNT, the output bytes and the write-once check.
+
+One run of ``make test`` (``fault_campaign``, seed lichen) counted 2,000 flips
+in 305 jobs and 683,522 cycles. 99.65% of them were corrected, detected or
+harmless, against the target of 99%. Every detection was recovered by the
+retry, so no flip was detected and stopped. The run left 177 flips in passes
+rerun for another flip and 81 RAM flips whose word was not read again out of
+the count, and it saw one correction with no flipped word read, which was not
+traced further. The table gives the classes per site class.
+
+==========================  =====  =========  =========  =======  ========  ======
+Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
+==========================  =====  =========  =========  =======  ========  ======
+PE partial sum                156          0        109        0        47       0
+PE product                    101          0         72        0        29       0
+PE V, column 0                 88          0         61        0        27       0
+PE V, columns 1-8             117          0         84        0        33       0
+PE active weight               93          0         49        0        44       0
+PE shadow weight               75          0         57        0        18       0
+PE valid and swap              55          0         15        0        39       1
+Checksum column                93          0         75        0        18       0
+Skew and weight delay          62          0         36        0        26       0
+Deskew                         58          0         39        0        19       0
+Accumulate stage               80          0         49        0        31       0
+Array checks                   41          0         39        0         2       0
+Input transform               125          0         95        0        25       5
+Input sum check                56          0         41        0        15       0
+Weight transform              122          0         59        0        63       0
+Output transform              103          0         45        0        57       1
+Output checks                  82          0         14        0        68       0
+Activation RAM                123        123          0        0         0       0
+V RAM                          76         76          0        0         0       0
+Weight RAM                    101        101          0        0         0       0
+Accumulator RAM               102        102          0        0         0       0
+Staging RAM                    91         91          0        0         0       0
+Total                       2,000        493        939        0       561       7
+==========================  =====  =========  =========  =======  ========  ======
+
+The seven misses are listed below with the layer and pass in which the flip
+fell.
+
+============================================  ===  =======  ===============  =====================================
+Register (under sk_tb_top.u_dut)              Bit  Cycle    Layer, pass      Effect
+============================================  ===  =======  ===============  =====================================
+u_xform.u_in.act_rd_addr_reg                  150  9,862    campaign_7, 3    12 output bytes wrong, no report
+u_xform.u_in.grid_rot_x_reg                   1    114,493  campaign_17, 0   3 output bytes wrong, no report
+u_xform.u_in.patch_x_reg                      9    237,657  campaign_86, 3   14 output bytes wrong, no report
+u_xform.u_in.tile_x_reg                       30   303,546  target, 23       170 output bytes wrong, no report
+u_cluster array 6, PE (6, 8), v_swap_reg      0    502,540  campaign_191, 0  No job end within 14,032 cycles
+u_xform.u_in.tile_x_reg                       82   563,560  campaign_216, 0  51 output bytes wrong, no report
+u_out.u_xform.tag_reg                         74   624,763  campaign_252, 5  2 output bytes wrong, no report
+============================================  ===  =======  ===============  =====================================
+
+The five input-transform misses are address and tile registers. They make the
+transform read the wrong pixels, and the sum check is taken from the same
+wrong patch, so it agrees (known issue addr_protection). The output-transform
+tag carries a result to the wrong staging place after the checks. The swap
+flag of a checksum-column PE left the job without an end and without a
+status, which breaks the no-hang invariant.
+
+The public registers cost build and run time in every top-level test, because
+the tests share one testbench binary. A second binary for the campaign alone
+would cost a whole testbench build, more than the slowdown, so there is one
+build. The figures below are CPU seconds, measured side by side on a shared
+machine with 8 cores. The build and top-level figures were taken before retry
+was merged, with the same RTL in both builds.
+
+=========================================  =========================  ======================
+Figure                                     Without public registers   With
+=========================================  =========================  ======================
+Testbench build (Verilator and C++)        568 s                      644 s (+13%)
+Top-level tests without the campaign       50.5 s                     59.1 s (+17%)
+dense_target                               7.6 s                      10.0 s (+31%)
+fault_campaign                             (none)                     84.7 s
+=========================================  =========================  ======================
+
 3 Planned tests
 ===============
 
@@ -141,9 +321,6 @@ retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pip
                                        drain
 retry_bound (DR-16)                    Three single transients in three passes in
                                        flight complete the job
-fault_campaign                         2,000 single-bit flips in array registers,
-                                       transform pipelines and RAM words, at least 99%
-                                       corrected, detected or harmless
 recovery_cost (DR-8)                   One transient per stage on the target layer,
                                        added cycles against two passes plus a refetch
                                        (retry_stages measures a smaller layer)

@@ -94,6 +94,7 @@ class sk_flip;
   int unsigned     missing_bytes;
   string           job_effect;
   bit              by_time;
+  bit              rewound;
   sk_outcome_e     outcome;
 
   function bit is_ram();
@@ -113,7 +114,13 @@ class sk_flip;
       text = {text, $sformatf("%0d output bytes written twice; ", repeat_bytes)};
     if (job_effect != "") text = {text, job_effect, "; "};
     if (detections != 0) text = {text, $sformatf("logged %s; ", detection)};
-    if (is_ram()) text = {text, $sformatf("%0d reads, %0d corrected; ", reads, corrections)};
+    if (is_ram())
+      text = {
+        text,
+        $sformatf(
+            "%0d reads, %0d corrected, %0d not corrected; ", reads, corrections, uncorrected_reads
+        )
+      };
     if (by_time) text = {text, "charged by time; "};
     return (text == "") ? "no report, output exact" : text.substr(0, text.len() - 3);
   endfunction
@@ -151,7 +158,7 @@ class sk_campaign extends sk_tests;
 
   localparam int unsigned Classes = 22;
   localparam int unsigned FlipTarget = 2000;
-  localparam int unsigned TargetJobs = 4;
+  localparam int unsigned TargetJobs = 2;
   localparam int unsigned CorrectionWindow = 12;
 
   // Share of the flips per site class, in percent: array registers 50,
@@ -235,16 +242,18 @@ class sk_campaign extends sk_tests;
   sk_flip          pass_flip         [     ];
   bit              watch_on;
   bit              watch_running;
-  bit              detected;
-  longint unsigned fill_start        [      $];
-  longint unsigned acc_start         [      $];
-  longint unsigned drain_start       [      $];
-  sk_fill_t        fills             [      $];
-  int unsigned     acc_half          [      $];
-  int unsigned     drain_stg_half    [      $];
+  longint unsigned last_detection;
+  longint unsigned fill_start        [     ];
+  longint unsigned acc_start         [     ];
+  longint unsigned drain_start       [     ];
+  sk_fill_t        fills             [     ];
+  int unsigned     acc_half          [     ];
+  int unsigned     drain_stg_half    [     ];
+  int              last_filled;
+  int unsigned     acc_next;
+  int unsigned     drain_next;
   bit              in_acc;
   int unsigned     weight_half;
-  int unsigned     write_outs;
   sk_log_push_t    pushes            [      $];
   sk_read_t        pending_reads     [      $];
   longint unsigned corr_seen;
@@ -435,10 +444,10 @@ class sk_campaign extends sk_tests;
     endcase
   endfunction
 
-  function void plan_job(int first_pass);
+  function void plan_job();
     job_flips.delete();
     pass_flip = new[job_passes.size()];
-    for (int p = first_pass; p < job_passes.size(); p++) begin
+    for (int p = 0; p < job_passes.size(); p++) begin
       sk_flip flip = new();
       flip.id         = ++flip_serial;
       flip.layer_name = job.name;
@@ -543,27 +552,35 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // Monitor of one job
   // -------------------------------------------------------------------------
+  // Stage starts by pass; 0 until the stage has started
   function void clear_job_watch();
-    fill_start.delete();
-    acc_start.delete();
-    drain_start.delete();
-    fills.delete();
-    acc_half.delete();
-    drain_stg_half.delete();
+    fill_start     = new[job_passes.size()];
+    acc_start      = new[job_passes.size()];
+    drain_start    = new[job_passes.size()];
+    fills          = new[job_passes.size()];
+    acc_half       = new[job_passes.size()];
+    drain_stg_half = new[job_passes.size()];
     pushes.delete();
     pending_reads.delete();
-    in_acc      = 0;
-    detected    = 0;
-    write_outs  = 0;
-    weight_half = 0;
-    corr_seen   = 0;
+    last_filled    = -1;
+    acc_next       = 0;
+    drain_next     = 0;
+    in_acc         = 0;
+    last_detection = 0;
+    weight_half    = 0;
+    corr_seen      = 0;
   endfunction
 
   // Interface events at the top level, sampled on the falling edge for the
-  // rising edge that follows
+  // rising edge that follows. Passes enter every stage in loop order, and a
+  // retry reruns them from the commit point. The V fill names its tiles, so a
+  // V fill of a pass that was filled before marks the rewind, and the
+  // accumulate and drain starts that follow belong to that pass and the ones
+  // after it.
   function void sample_events();
     if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
       sk_fill_t fill;
+      int       pass;
       fill.act_half   = sk_tb_top.u_dut.vf_act_half;
       fill.v_half     = sk_tb_top.u_dut.vf_v_half;
       fill.ntiles     = sk_tb_top.u_dut.vf_ntiles;
@@ -573,22 +590,35 @@ class sk_campaign extends sk_tests;
       fill.region_tx0 = sk_tb_top.u_dut.vf_reg_tx0;
       fill.tile_y     = sk_tb_top.u_dut.vf_tile_y;
       fill.tile_x     = sk_tb_top.u_dut.vf_tile_x;
-      fills.push_back(fill);
-      fill_start.push_back(env.sys.cycle);
+      pass            = pass_of(fill.tile_y[11:0], fill.tile_x[11:0]);
+      if (pass >= 0) begin
+        if (pass <= last_filled) begin
+          acc_next   = pass;
+          drain_next = pass;
+          in_acc     = 0;
+          foreach (job_flips[i])
+          if (job_flips[i].fired && job_flips[i].pass >= pass) job_flips[i].rewound = 1;
+        end
+        last_filled      = pass;
+        fills[pass]      = fill;
+        fill_start[pass] = env.sys.cycle;
+      end
     end
     if (sk_tb_top.u_dut.wt_rd_en) weight_half = sk_tb_top.u_dut.wt_rd_half;
     if (sk_tb_top.u_dut.cl_in_valid) begin
-      if (!in_acc) begin
-        acc_start.push_back(env.sys.cycle);
-        acc_half.push_back(sk_tb_top.u_dut.cl_in_acc_half);
+      if (!in_acc && acc_next < acc_start.size()) begin
+        acc_start[acc_next] = env.sys.cycle;
+        acc_half[acc_next]  = sk_tb_top.u_dut.cl_in_acc_half;
+        acc_next++;
       end
       in_acc = !sk_tb_top.u_dut.cl_in_last;
     end
-    if (sk_tb_top.u_dut.dr_valid && sk_tb_top.u_dut.dr_ready) begin
-      drain_start.push_back(env.sys.cycle);
-      drain_stg_half.push_back(sk_tb_top.u_dut.dr_stg_half);
+    if (sk_tb_top.u_dut.dr_valid && sk_tb_top.u_dut.dr_ready && drain_next < drain_start.size())
+    begin
+      drain_start[drain_next]    = env.sys.cycle;
+      drain_stg_half[drain_next] = sk_tb_top.u_dut.dr_stg_half;
+      drain_next++;
     end
-    if (sk_tb_top.u_dut.wo_valid && sk_tb_top.u_dut.wo_ready) write_outs++;
     if (sk_tb_top.u_dut.log_valid) begin
       sk_log_push_t push;
       push.cycle    = env.sys.cycle;
@@ -598,24 +628,19 @@ class sk_campaign extends sk_tests;
       push.kind     = sk_tb_top.u_dut.log_kind;
       push.syndrome = sk_tb_top.u_dut.log_syndrome;
       pushes.push_back(push);
-      detected = 1;
+      last_detection = env.sys.cycle;
     end
   endfunction
 
+  // A stage that started before the latest detection does not count,
+  // because the recovery abandons it
   function bit stage_started(sk_flip flip, output longint unsigned start);
-    start = 0;
     case (flip.stage)
-      SK_STAGE_FILL:
-      if (flip.pass < fill_start.size()) start = fill_start[flip.pass];
-      else return 0;
-      SK_STAGE_ACC:
-      if (flip.pass < acc_start.size()) start = acc_start[flip.pass];
-      else return 0;
-      default:
-      if (flip.pass < drain_start.size()) start = drain_start[flip.pass];
-      else return 0;
+      SK_STAGE_FILL: start = fill_start[flip.pass];
+      SK_STAGE_ACC:  start = acc_start[flip.pass];
+      default:       start = drain_start[flip.pass];
     endcase
-    return 1;
+    return start != 0 && start > last_detection;
   endfunction
 
   task fire(sk_flip flip);
@@ -630,9 +655,9 @@ class sk_campaign extends sk_tests;
     end
   endtask
 
-  // Flips that fall due, and RAM words waiting for their write. Nothing new
-  // is flipped once a detection has been logged, because the passes after
-  // it are discarded or rerun.
+  // Flips that fall due, and RAM words waiting for their write. A detection
+  // puts back every flip that has not fired, and it waits for its stage to
+  // start again after the rewind.
   task inject();
     foreach (job_flips[i]) begin
       sk_flip          flip = job_flips[i];
@@ -646,7 +671,13 @@ class sk_campaign extends sk_tests;
         flip.flip_next = 0;
         fire(flip);
       end
-      if (flip.fired || detected) continue;
+      if (flip.fired) continue;
+      if (last_detection == env.sys.cycle) begin
+        flip.watching    = 0;
+        flip.writes_seen = 0;
+        flip.word        = null;
+        continue;
+      end
 
       if (flip.watching) begin
         fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
@@ -819,10 +850,10 @@ class sk_campaign extends sk_tests;
     return 10_000 + 4 * work;
   endfunction
 
-  task run_job(sk_layer layer, int first_pass);
+  task run_job(sk_layer layer);
     longint unsigned begun;
     longint unsigned bound;
-    int unsigned     failed_before;
+    int unsigned     repeat_before;
     int unsigned     stray_before;
     int unsigned     status;
     int unsigned     result;
@@ -841,15 +872,21 @@ class sk_campaign extends sk_tests;
     job = layer;
     jobs++;
     index_passes();
-    plan_job(first_pass);
+    plan_job();
     clear_job_watch();
 
-    // Scoreboard and write-check failures of a campaign job are effects of
-    // its flips. They are classified below and taken back out of the run's
-    // tally; what no flip explains stays a failure.
-    failed_before = sk_report::failed;
-    stray_before = env.write_check.stray_bytes;
+    // Write-check failures of a campaign job are effects of its flips. They
+    // are classified below and taken back out of the run's tally; what no
+    // flip explains stays a failure.
+    repeat_before = env.write_check.repeat_bytes;
+    stray_before  = env.write_check.stray_bytes;
 
+    // Assertions are off while the job runs, because a flip breaks the
+    // invariants of the unit checkers by construction and one stuck register
+    // can fail an assertion on every cycle. This simulator switches every
+    // assertion at once, the protocol checkers' included, so the job is
+    // judged at the ports, the log and the output instead.
+    $assertoff;
     watch_on = 1;
     fork
       watch_job();
@@ -865,7 +902,8 @@ class sk_campaign extends sk_tests;
     campaign_cycles += env.sys.cycle - begun;
     watch_on = 0;
     while (watch_running) env.cycles(1);
-    sk_report::failed = failed_before;
+    sk_report::failed -= (env.write_check.repeat_bytes - repeat_before)
+                       + (env.write_check.stray_bytes - stray_before);
 
     // hang: charged to the latest flip, and the block is reset
     if (!ended) begin
@@ -894,6 +932,7 @@ class sk_campaign extends sk_tests;
       read_log(data0, data1, overflow);
       clear_job_state();
     end
+    $asserton;
 
     // detections
     foreach (pushes[i]) begin
@@ -999,7 +1038,7 @@ class sk_campaign extends sk_tests;
       if (flip.missed()) flip.outcome = SK_OUTCOME_MISSED;
       else if (flip.detections != 0)
         flip.outcome = (result == sk_reg::result_ok) ? SK_OUTCOME_RECOVERED : SK_OUTCOME_STOPPED;
-      else if (!judged) flip.outcome = SK_OUTCOME_UNRESOLVED;
+      else if (!judged || (flip.rewound && !flip.is_ram())) flip.outcome = SK_OUTCOME_UNRESOLVED;
       else if (flip.is_ram() && flip.reads == 0) flip.outcome = SK_OUTCOME_UNREAD;
       else if (flip.is_ram() && flip.corrections != 0) flip.outcome = SK_OUTCOME_CORRECTED;
       else flip.outcome = SK_OUTCOME_HARMLESS;
@@ -1044,7 +1083,7 @@ class sk_campaign extends sk_tests;
       SK_OUTCOME_STOPPED:    return "detected and stopped";
       SK_OUTCOME_HARMLESS:   return "harmless";
       SK_OUTCOME_MISSED:     return "MISSED";
-      SK_OUTCOME_UNRESOLVED: return "not resolved (pass discarded by a stop)";
+      SK_OUTCOME_UNRESOLVED: return "not resolved (pass discarded or rerun for another flip)";
       SK_OUTCOME_UNREAD:     return "not counted (word never read)";
       default:               return "not counted (beyond the campaign)";
     endcase
@@ -1053,35 +1092,21 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // fault_campaign
   // -------------------------------------------------------------------------
-  // Small random dense 3x3 layers and a few jobs on the target shape whose
-  // flips start at a random pass. Every layer has one k-group and one chunk
-  // per pass, so a tile names its pass. Channel counts stay at 40 or below
-  // in the small layers because the weight fill sets most of a job's length.
+  // Small random dense 3x3 layers and two jobs on the target shape. Every
+  // layer has one k-group and one chunk per pass, so a tile names its pass.
+  // Channel counts stay at 24 or below in the small layers, because the
+  // cycles per flip grow with them and the target jobs cover 64.
   function sk_layer campaign_layer(int unsigned index);
-    string   name = $sformatf("campaign_%0d", index);
-    sk_layer layer;
-    if (index % 25 == 10 && index / 25 < TargetJobs)
+    string       name = $sformatf("campaign_%0d", index);
+    int unsigned op = $urandom_range(0, 1);
+    int unsigned h = $urandom_range(6, 24);
+    int unsigned w = $urandom_range(6, 24);
+    int unsigned c = $urandom_range(1, 24);
+    int unsigned k = $urandom_range(1, 24);
+
+    if (index % 100 == 10 && index / 100 < TargetJobs)
       return make_layer({name, "_target"}, 1, 56, 56, 64, 64, 0);
-    return make_layer(
-        name,
-        $urandom_range(
-            0, 1
-        ),
-        $urandom_range(
-            3, 18
-        ),
-        $urandom_range(
-            3, 18
-        ),
-        $urandom_range(
-            1, 40
-        ),
-        $urandom_range(
-            1, 40
-        ),
-        $urandom_range(
-            0, 1)
-    );
+    return make_layer(name, op, h, w, c, k, $urandom_range(0, 1));
   endfunction
 
   task fault_campaign();
@@ -1097,11 +1122,7 @@ class sk_campaign extends sk_tests;
     if (!scan_sites()) return;
 
     while (counted.size() < FlipTarget) begin
-      sk_layer layer = campaign_layer(jobs);
-      int      first_pass = 0;
-      layer_passes(layer, job_passes);
-      if (layer.h == 56) first_pass = $urandom_range(0, job_passes.size() - 1);
-      run_job(layer, first_pass);
+      run_job(campaign_layer(jobs));
       if (jobs > 20 * FlipTarget) begin
         sk_report::fail($sformatf(
                         "campaign: only %0d flips counted in %0d jobs", counted.size(), jobs));
@@ -1166,7 +1187,7 @@ class sk_campaign extends sk_tests;
         totals[0], totals[1], totals[2], totals[3], totals[4]);
     $display("MEASURE fault_campaign not missed %0.2f%% (target 99%%)", covered);
     $display(
-        "MEASURE fault_campaign not counted: %0d in passes discarded by a stop, %0d RAM words never read, %0d beyond 2,000; %0d corrections with no flipped word read",
+        "MEASURE fault_campaign not counted: %0d in passes discarded or rerun for another flip, %0d RAM words never read, %0d beyond 2,000; %0d corrections with no flipped word read",
         not_counted[SK_OUTCOME_UNRESOLVED], not_counted[SK_OUTCOME_UNREAD],
         not_counted[SK_OUTCOME_SPARE], stray_corrections);
     sk_report::check(counted.size() == FlipTarget, $sformatf(
