@@ -41,6 +41,7 @@ SEEDS = {
     "detect_decoded": [("dace", 179), ("rudd", 181)],
     "stride_limits": [("kite", 109)],
     "vfill_ready_hold": [("wren", 113), ("finch", 127)],
+    "fault_campaign": [("lichen", 113)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -14,6 +14,8 @@ package sk_tb_pkg;
   `include "sk_fault.svh"
   `include "sk_env.svh"
   `include "sk_tests_mut.svh"
+  typedef class sk_campaign;
   `include "sk_tests.svh"
+  `include "sk_campaign.svh"
 
 endpackage
