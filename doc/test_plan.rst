@@ -140,19 +140,24 @@ The mutants' share of CI is ``make mutants-ci``, which is part of the test
 command in the README. It runs the ten rows whose test is a unit testbench (m16
 and m18 to m26) and the three eqy proofs (m02, m08, m15), prints the tally per
 unit, and fails on any row that is neither killed nor proved. The runs below
-were made on the shared eight-core machine with a load average of about 24
+were made on the shared eight-core machine with a load average of 18 to 25
 from other work, so their wall-clock times are several times those of an idle
 machine (the bank testbench builds in 25 s idle and took 141 s under that
-load).
+load). No run on an idle machine was made. The target therefore belongs with
+the coverage and formal targets, whose CI aims at half an hour, rather than in
+the ten-minute set.
 
-=====================================  ==========  ==========  ==============
-Run                                    Rows        Wall clock  CPU time
-=====================================  ==========  ==========  ==============
-Unit testbench rows, three at a time   10 killed   25.2 min    20.8 min
-eqy proof of m15                       1 proved    14 s        22 s
-eqy proof of m08                       1 proved    3.0 min     5.1 min
-eqy proof of m02                       1 proved    6.0 min     3.5 min
-=====================================  ==========  ==========  ==============
+=====================================  ===========  ==========  ==========
+Run                                    Rows         Wall clock  CPU time
+=====================================  ===========  ==========  ==========
+``make mutants-ci``, three at a time   10 killed,   19.7 min    32.5 min
+                                       3 proved
+Unit testbench rows alone, an earlier  10 killed    25.2 min    21.8 min
+run
+eqy proof of m15 alone                 1 proved     14 s        22 s
+eqy proof of m08 alone                 1 proved     3.0 min     5.1 min
+eqy proof of m02 alone                 1 proved     6.0 min     3.5 min
+=====================================  ===========  ==========  ==========
 
 The 17 top-level rows (m01, m03 to m07, m09 to m14, m17, m27 to m30) stay
 outside CI and run only under ``make mutants``, because each needs its own
@@ -163,8 +168,9 @@ load above the clean build took 358 s and the rebuilds for m04 and m07 took
 build's objects. A one-line RTL change makes Verilator regenerate the whole
 model, and 18 of the 52 compiler calls of the two rebuilds still missed the
 cache, so a rebuild cost no less than a clean build. Seventeen such builds,
-three at a time, need well over the ten minutes that CI aims at, even on an
-idle machine. Lowering the C++ optimization of these builds was not
+three at a time, take six rounds of a build: about 22 minutes at the idle build
+time and 36 to 53 minutes under the load above, which leaves no room for the
+other CI targets. Lowering the C++ optimization of these builds was not
 measured.
 
 3 Planned tests
