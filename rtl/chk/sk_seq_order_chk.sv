@@ -1,0 +1,376 @@
+// ---------------------------------------------------------------------------
+// sk_seq_order_chk.sv : sequencer write order, retry bound and stop time
+// ---------------------------------------------------------------------------
+// Every property is written twice. The p_ form is one boolean expression over
+// helper registers, which the SymbiYosys proof reads. The a_ form beside it is
+// the same property as concurrent SVA, which Verilator runs.
+module sk_seq_order_chk (
+    clk,
+    rst,
+    job_valid,
+    job_ready,
+    job_abort,
+    done_valid,
+    dma_stop,
+    dma_idle,
+    bus_err_valid,
+    bus_timeout,
+    sp_err_valid,
+    xf_err_valid,
+    cl_err_valid,
+    out_err_valid,
+    vf_valid,
+    vf_ready,
+    vf_done,
+    dr_valid,
+    dr_ready,
+    dr_stg_half,
+    dr_ntiles,
+    dr_kb0,
+    dr_nkb,
+    dr_done,
+    wo_valid,
+    wo_ready,
+    wo_stg_half,
+    wo_ntiles,
+    wo_tile_y,
+    wo_tile_x,
+    wo_kb0,
+    wo_nkb,
+    running,
+    stopping,
+    commit_fails,
+    commit_charge
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
+  localparam integer KEY_W = 2 * SK_TILE_W + SK_KB_W;
+
+  // The third failure of one pass stops the job. Retry is not built in this
+  // version, so the first failure already stops it.
+  localparam integer FAIL_LIMIT = 1;
+  localparam integer RETRY_BOUND = 2;
+
+  // Cycles of its own that a stop may take before the idle state
+  localparam integer STOP_CYCLES = 96;
+  localparam integer AGE_W = 8;
+
+  input logic clk;
+  input logic rst;
+  input logic job_valid;
+  input logic job_ready;
+  input logic job_abort;
+  input logic done_valid;
+  input logic dma_stop;
+  input logic dma_idle;
+  input logic bus_err_valid;
+  input logic bus_timeout;
+  input logic sp_err_valid;
+  input logic xf_err_valid;
+  input logic cl_err_valid;
+  input logic out_err_valid;
+  input logic vf_valid;
+  input logic vf_ready;
+  input logic vf_done;
+  input logic dr_valid;
+  input logic dr_ready;
+  input logic dr_stg_half;
+  input logic [3:0] dr_ntiles;
+  input logic [SK_KB_W-1:0] dr_kb0;
+  input logic [SK_NKB_W-1:0] dr_nkb;
+  input logic dr_done;
+  input logic wo_valid;
+  input logic wo_ready;
+  input logic wo_stg_half;
+  input logic [3:0] wo_ntiles;
+  input logic [TILES_W-1:0] wo_tile_y;
+  input logic [TILES_W-1:0] wo_tile_x;
+  input logic [SK_KB_W-1:0] wo_kb0;
+  input logic [SK_NKB_W-1:0] wo_nkb;
+  input logic running;
+  input logic stopping;
+  input logic [1:0] commit_fails;
+  input logic commit_charge;
+
+  // =========================================================================
+  // Job and stop
+  // =========================================================================
+  wire job_hs = job_valid & job_ready;
+  wire dr_hs = dr_valid & dr_ready;
+  wire wo_hs = wo_valid & wo_ready;
+  wire fault = sp_err_valid | xf_err_valid | cl_err_valid | out_err_valid;
+  wire cause = fault | bus_err_valid | job_abort | bus_timeout;
+
+  logic job_active;
+  logic stopped;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job_active <= 1'b0;
+      stopped    <= 1'b0;
+    end else if (job_hs) begin
+      job_active <= 1'b1;
+      stopped    <= 1'b0;
+    end else begin
+      if (done_valid) job_active <= 1'b0;
+      if (job_active & cause) stopped <= 1'b1;
+    end
+  end
+
+  // A drain that ends before any stop cause of its job commits its pass
+  wire commit = dr_done & job_active & ~stopped & ~cause;
+
+  // =========================================================================
+  // Committed passes waiting for write-out
+  // =========================================================================
+  // The staging RAM has two halves, so at most two committed passes wait.
+  logic               drain_half;
+  logic [        3:0] drain_ntiles;
+  logic [SK_KB_W-1:0] drain_kb0;
+  logic [SK_NKB_W-1:0] drain_nkb;
+
+  logic [        1:0] wait_count;
+  logic               wait_rd;
+  logic               wait_wr;
+  logic               wait_half   [2];
+  logic [        3:0] wait_ntiles [2];
+  logic [SK_KB_W-1:0] wait_kb0    [2];
+  logic [SK_NKB_W-1:0] wait_nkb   [2];
+
+  always_ff @(posedge clk) begin
+    if (dr_hs) begin
+      drain_half   <= dr_stg_half;
+      drain_ntiles <= dr_ntiles;
+      drain_kb0    <= dr_kb0;
+      drain_nkb    <= dr_nkb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst | job_hs) begin
+      wait_count <= 2'd0;
+      wait_rd    <= 1'b0;
+      wait_wr    <= 1'b0;
+    end else begin
+      wait_count <= wait_count + {1'b0, commit} - {1'b0, wo_hs};
+      if (commit) wait_wr <= ~wait_wr;
+      if (wo_hs) wait_rd <= ~wait_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      wait_half[wait_wr]   <= drain_half;
+      wait_ntiles[wait_wr] <= drain_ntiles;
+      wait_kb0[wait_wr]    <= drain_kb0;
+      wait_nkb[wait_wr]    <= drain_nkb;
+    end
+  end
+
+  wire wo_matches = (wo_stg_half == wait_half[wait_rd]) & (wo_ntiles == wait_ntiles[wait_rd]) &
+      (wo_kb0 == wait_kb0[wait_rd]) & (wo_nkb == wait_nkb[wait_rd]);
+
+  // Write-out only of a committed pass, in commit order
+  p_wo_committed :
+  assert property (@(posedge clk) rst | ~wo_valid | ((wait_count != 2'd0) & wo_matches));
+`ifndef FORMAL
+  a_wo_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      wo_valid |-> wait_count != 2'd0 && wo_matches);
+`endif
+
+  p_wait_bound :
+  assert property (@(posedge clk) rst | (wait_count <= 2'd2));
+`ifndef FORMAL
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (rst) wait_count <= 2'd2);
+`endif
+
+  // =========================================================================
+  // No tile written twice
+  // =========================================================================
+  // The proof follows one (tile, kb) chosen freely, which covers them all;
+  // simulation keeps the set of every (tile, kb) written in the job.
+`ifdef FORMAL
+  (* anyconst *) logic [SK_TILE_W-1:0] pick_ty;
+  (* anyconst *) logic [SK_TILE_W-1:0] pick_tx;
+  (* anyconst *) logic [SK_KB_W-1:0] pick_kb;
+
+  logic [SK_SLOTS-1:0] pick_slot;
+  logic pick_written;
+
+  wire [SK_KB_W-1:0] pick_kb_off = pick_kb - wo_kb0;
+  wire pick_kb_hit = (pick_kb_off < {{(SK_KB_W - SK_NKB_W) {1'b0}}, wo_nkb});
+
+  always_comb begin
+    for (int s = 0; s < SK_SLOTS; s++) begin
+      pick_slot[s] = (s < wo_ntiles) & (wo_tile_y[s*SK_TILE_W+:SK_TILE_W] == pick_ty) &
+          (wo_tile_x[s*SK_TILE_W+:SK_TILE_W] == pick_tx);
+    end
+  end
+
+  wire wo_repeat = (|pick_slot) & pick_kb_hit & pick_written;
+
+  always_ff @(posedge clk) begin
+    if (rst | job_hs) begin
+      pick_written <= 1'b0;
+    end else if (wo_hs & (|pick_slot) & pick_kb_hit) begin
+      pick_written <= 1'b1;
+    end
+  end
+`else
+  bit written[bit [KEY_W-1:0]];
+  logic wo_repeat;
+
+  function automatic bit [KEY_W-1:0] tile_key(input int slot, input int kb);
+    return {wo_tile_y[slot*SK_TILE_W+:SK_TILE_W], wo_tile_x[slot*SK_TILE_W+:SK_TILE_W],
+            SK_KB_W'(wo_kb0 + kb)};
+  endfunction
+
+  always_comb begin
+    wo_repeat = 1'b0;
+    if (wo_valid) begin
+      for (int s = 0; s < SK_SLOTS; s++) begin
+        for (int k = 0; k < SK_NKB_MAX; k++) begin
+          if (s < wo_ntiles && k < wo_nkb && written.exists(tile_key(s, k))) wo_repeat = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst | job_hs) begin
+      written.delete();
+    end else if (wo_hs) begin
+      for (int s = 0; s < SK_SLOTS; s++) begin
+        for (int k = 0; k < SK_NKB_MAX; k++) begin
+          if (s < wo_ntiles && k < wo_nkb) written[tile_key(s, k)] = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  p_tile_once :
+  assert property (@(posedge clk) rst | ~wo_hs | ~wo_repeat);
+`ifndef FORMAL
+  a_tile_once :
+  assert property (@(posedge clk) disable iff (rst) wo_hs |-> !wo_repeat);
+`endif
+
+  // =========================================================================
+  // Retry bound
+  // =========================================================================
+  // commit_fails is the failure count on the restart record of the commit
+  // point. A failure charged there while the count is FAIL_LIMIT - 1 is the
+  // last one allowed.
+  logic last_fail;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_fail <= 1'b0;
+    end else begin
+      last_fail <= running & commit_charge & (commit_fails == 2'(FAIL_LIMIT - 1));
+    end
+  end
+
+  p_retry_bound :
+  assert property (@(posedge clk) rst | ~running | (commit_fails <= 2'(RETRY_BOUND)));
+`ifndef FORMAL
+  a_retry_bound :
+  assert property (@(posedge clk) disable iff (rst) running |-> commit_fails <= 2'(RETRY_BOUND));
+`endif
+
+  p_last_fail_stops :
+  assert property (@(posedge clk) rst | ~last_fail | (~running & dma_stop));
+`ifndef FORMAL
+  a_last_fail_stops :
+  assert property (@(posedge clk) disable iff (rst)
+      running && commit_charge && commit_fails == 2'(FAIL_LIMIT - 1) |=> !running && dma_stop);
+`endif
+
+  // =========================================================================
+  // Stop time
+  // =========================================================================
+  // Counts the cycles of a stop in which no neighbour owes the sequencer an
+  // answer. A timeout is left out, since it waits on a bus that need not
+  // answer.
+  logic vf_owed;
+  logic dr_owed;
+  logic [AGE_W-1:0] stop_age;
+
+  wire vf_hs = vf_valid & vf_ready;
+  wire neighbour_owes = vf_owed | dr_owed | ~dma_idle | (wo_valid & ~wo_ready);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      vf_owed <= 1'b0;
+      dr_owed <= 1'b0;
+    end else begin
+      if (vf_hs) vf_owed <= 1'b1;
+      else if (vf_done) vf_owed <= 1'b0;
+      if (dr_hs) dr_owed <= 1'b1;
+      else if (dr_done) dr_owed <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst | ~stopping) begin
+      stop_age <= '0;
+    end else if (~neighbour_owes & (stop_age != '1)) begin
+      stop_age <= stop_age + 1'b1;
+    end
+  end
+
+  p_stop_time :
+  assert property (@(posedge clk) rst | (stop_age <= AGE_W'(STOP_CYCLES)));
+`ifndef FORMAL
+  a_stop_time :
+  assert property (@(posedge clk) disable iff (rst)
+      stopping && !neighbour_owes |-> stop_age < AGE_W'(STOP_CYCLES));
+`endif
+
+endmodule
+
+bind sk_seq sk_seq_order_chk u_order_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .job_valid    (job_valid),
+    .job_ready    (job_ready),
+    .job_abort    (job_abort),
+    .done_valid   (done_valid),
+    .dma_stop     (dma_stop),
+    .dma_idle     (dma_idle),
+    .bus_err_valid(bus_err_valid),
+    .bus_timeout  (bus_timeout),
+    .sp_err_valid (sp_err_valid),
+    .xf_err_valid (xf_err_valid),
+    .cl_err_valid (cl_err_valid),
+    .out_err_valid(out_err_valid),
+    .vf_valid     (vf_valid),
+    .vf_ready     (vf_ready),
+    .vf_done      (vf_done),
+    .dr_valid     (dr_valid),
+    .dr_ready     (dr_ready),
+    .dr_stg_half  (dr_stg_half),
+    .dr_ntiles    (dr_ntiles),
+    .dr_kb0       (dr_kb0),
+    .dr_nkb       (dr_nkb),
+    .dr_done      (dr_done),
+    .wo_valid     (wo_valid),
+    .wo_ready     (wo_ready),
+    .wo_stg_half  (wo_stg_half),
+    .wo_ntiles    (wo_ntiles),
+    .wo_tile_y    (wo_tile_y),
+    .wo_tile_x    (wo_tile_x),
+    .wo_kb0       (wo_kb0),
+    .wo_nkb       (wo_nkb),
+    .running      (running),
+    .stopping     (state_reg == ST_STOP),
+    .commit_fails (u_pass.ring_fails[u_pass.commit_slot]),
+    .commit_charge(u_log.charge[u_pass.commit_slot])
+);
