@@ -31,7 +31,7 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors
 
-.PHONY: all lint elab test test-unit test-model test-top clean
+.PHONY: all lint elab test test-unit test-model test-top formal clean
 
 all: lint elab test
 
@@ -70,6 +70,19 @@ test-top: $(TB_BIN)
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# Formal: sequencer proofs (outside CI)
+# ---------------------------------------------------------------------------
+# Each task is a separate SymbiYosys run; a failed, timed-out or undecided
+# proof fails the target.
+FORMAL_TASKS := order fields walk once retry stop
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/sk_seq_$* dv/formal/sk_seq.sby $*
 
 # ---------------------------------------------------------------------------
 # Mutants (outside CI)

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches (SECDED, transform, cluster)
+# Makefile : unit testbenches (SECDED, transform, cluster, sequencer)
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -14,9 +14,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded xform cluster
+.PHONY: all secded xform cluster seq
 
-all: secded xform cluster
+all: secded xform cluster seq
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -41,3 +41,11 @@ cluster:
 	  rtl/chk/sk_cluster_chk.sv dv/unit/cluster/tb_cluster.sv
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster/rowan)
+
+seq:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_seq -Mdir $(BUILD)/seq \
+	  rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
+	  rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq.v rtl/chk/sk_seq_chk.sv rtl/chk/sk_seq_order_chk.sv \
+	  dv/unit/seq/tb_seq.sv
+	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq/oak)
+	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq/pine)

@@ -37,8 +37,18 @@ module sk_seq_order_chk (
     wo_tile_x,
     wo_kb0,
     wo_nkb,
+    push_valid,
+    push_ready,
+    push_ty0,
+    push_tx0,
+    push_ntiles,
+    push_ly,
+    push_lx,
+    push_kb0,
+    push_nkb,
     running,
     stopping,
+    commit_live,
     commit_fails,
     commit_charge
 );
@@ -49,6 +59,7 @@ module sk_seq_order_chk (
 
   localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
   localparam integer KEY_W = 2 * SK_TILE_W + SK_KB_W;
+  localparam integer LOC_W = 3;  // tile coordinate within a region
 
   // The third failure of one pass stops the job. Retry is not built in this
   // version, so the first failure already stops it.
@@ -91,8 +102,18 @@ module sk_seq_order_chk (
   input logic [TILES_W-1:0] wo_tile_x;
   input logic [SK_KB_W-1:0] wo_kb0;
   input logic [SK_NKB_W-1:0] wo_nkb;
+  input logic push_valid;
+  input logic push_ready;
+  input logic [SK_TILE_W-1:0] push_ty0;
+  input logic [SK_TILE_W-1:0] push_tx0;
+  input logic [3:0] push_ntiles;
+  input logic [SK_SLOTS*LOC_W-1:0] push_ly;
+  input logic [SK_SLOTS*LOC_W-1:0] push_lx;
+  input logic [SK_KB_W-1:0] push_kb0;
+  input logic [SK_NKB_W-1:0] push_nkb;
   input logic running;
   input logic stopping;
+  input logic commit_live;
   input logic [1:0] commit_fails;
   input logic commit_charge;
 
@@ -174,13 +195,21 @@ module sk_seq_order_chk (
   wire wo_matches = (wo_stg_half == wait_half[wait_rd]) & (wo_ntiles == wait_ntiles[wait_rd]) &
       (wo_kb0 == wait_kb0[wait_rd]) & (wo_nkb == wait_nkb[wait_rd]);
 
-  // Write-out only of a committed pass, in commit order
+  // Write-out only of a committed pass
   p_wo_committed :
-  assert property (@(posedge clk) rst | ~wo_valid | ((wait_count != 2'd0) & wo_matches));
+  assert property (@(posedge clk) rst | ~wo_valid | (wait_count != 2'd0));
 `ifndef FORMAL
   a_wo_committed :
+  assert property (@(posedge clk) disable iff (rst) wo_valid |-> wait_count != 2'd0);
+`endif
+
+  // and in commit order, with the fields of its own drain
+  p_wo_order :
+  assert property (@(posedge clk) rst | ~wo_valid | (wait_count == 2'd0) | wo_matches);
+`ifndef FORMAL
+  a_wo_order :
   assert property (@(posedge clk) disable iff (rst)
-      wo_valid |-> wait_count != 2'd0 && wo_matches);
+      wo_valid && wait_count != 2'd0 |-> wo_matches);
 `endif
 
   p_wait_bound :
@@ -193,50 +222,85 @@ module sk_seq_order_chk (
   // =========================================================================
   // No tile written twice
   // =========================================================================
-  // The proof follows one (tile, kb) chosen freely, which covers them all;
-  // simulation keeps the set of every (tile, kb) written in the job.
+  // The walk pushes every (tile, kb) of a job once, in slots whose region
+  // offset does not overlap the region origin, and the write-out sends every
+  // (tile, kb) once. The proof follows one (tile, kb) chosen freely, which
+  // covers them all. Simulation keeps the set of every (tile, kb) seen.
+  wire push = push_valid & push_ready;
+
+  logic [SK_SLOTS-1:0] push_aligned;
+
+  always_comb begin
+    for (int s = 0; s < SK_SLOTS; s++) begin
+      push_aligned[s] = (s >= push_ntiles) |
+          (((push_ty0 & SK_TILE_W'(push_ly[s*LOC_W+:LOC_W])) == '0) &
+           ((push_tx0 & SK_TILE_W'(push_lx[s*LOC_W+:LOC_W])) == '0));
+    end
+  end
+
 `ifdef FORMAL
   (* anyconst *) logic [SK_TILE_W-1:0] pick_ty;
   (* anyconst *) logic [SK_TILE_W-1:0] pick_tx;
   (* anyconst *) logic [SK_KB_W-1:0] pick_kb;
 
-  logic [SK_SLOTS-1:0] pick_slot;
+  logic [SK_SLOTS-1:0] wo_pick_slot;
+  logic [SK_SLOTS-1:0] push_pick_slot;
   logic pick_written;
+  logic pick_pushed;
 
-  wire [SK_KB_W-1:0] pick_kb_off = pick_kb - wo_kb0;
-  wire pick_kb_hit = (pick_kb_off < {{(SK_KB_W - SK_NKB_W) {1'b0}}, wo_nkb});
+  wire [SK_KB_W-1:0] wo_pick_kb = pick_kb - wo_kb0;
+  wire [SK_KB_W-1:0] push_pick_kb = pick_kb - push_kb0;
 
   always_comb begin
     for (int s = 0; s < SK_SLOTS; s++) begin
-      pick_slot[s] = (s < wo_ntiles) & (wo_tile_y[s*SK_TILE_W+:SK_TILE_W] == pick_ty) &
+      wo_pick_slot[s] = (s < wo_ntiles) & (wo_tile_y[s*SK_TILE_W+:SK_TILE_W] == pick_ty) &
           (wo_tile_x[s*SK_TILE_W+:SK_TILE_W] == pick_tx);
+      push_pick_slot[s] = (s < push_ntiles) &
+          ((push_ty0 | SK_TILE_W'(push_ly[s*LOC_W+:LOC_W])) == pick_ty) &
+          ((push_tx0 | SK_TILE_W'(push_lx[s*LOC_W+:LOC_W])) == pick_tx);
     end
   end
 
-  wire wo_repeat = (|pick_slot) & pick_kb_hit & pick_written;
+  wire wo_pick = (|wo_pick_slot) & (wo_pick_kb < SK_KB_W'(wo_nkb));
+  wire push_pick = (|push_pick_slot) & (push_pick_kb < SK_KB_W'(push_nkb));
+  wire wo_repeat = wo_pick & pick_written;
+  wire push_repeat = push_pick & pick_pushed;
 
   always_ff @(posedge clk) begin
     if (rst | job_hs) begin
       pick_written <= 1'b0;
-    end else if (wo_hs & (|pick_slot) & pick_kb_hit) begin
-      pick_written <= 1'b1;
+      pick_pushed  <= 1'b0;
+    end else begin
+      if (wo_hs & wo_pick) pick_written <= 1'b1;
+      if (push & push_pick) pick_pushed <= 1'b1;
     end
   end
 `else
   bit written[bit [KEY_W-1:0]];
+  bit pushed[bit [KEY_W-1:0]];
   logic wo_repeat;
+  logic push_repeat;
 
-  function automatic bit [KEY_W-1:0] tile_key(input int slot, input int kb);
+  function automatic bit [KEY_W-1:0] wo_key(input int slot, input int kb);
     return {wo_tile_y[slot*SK_TILE_W+:SK_TILE_W], wo_tile_x[slot*SK_TILE_W+:SK_TILE_W],
             SK_KB_W'(wo_kb0 + kb)};
   endfunction
 
+  function automatic bit [KEY_W-1:0] push_key(input int slot, input int kb);
+    return {push_ty0 | SK_TILE_W'(push_ly[slot*LOC_W+:LOC_W]),
+            push_tx0 | SK_TILE_W'(push_lx[slot*LOC_W+:LOC_W]), SK_KB_W'(push_kb0 + kb)};
+  endfunction
+
   always_comb begin
-    wo_repeat = 1'b0;
-    if (wo_valid) begin
-      for (int s = 0; s < SK_SLOTS; s++) begin
-        for (int k = 0; k < SK_NKB_MAX; k++) begin
-          if (s < wo_ntiles && k < wo_nkb && written.exists(tile_key(s, k))) wo_repeat = 1'b1;
+    wo_repeat   = 1'b0;
+    push_repeat = 1'b0;
+    for (int s = 0; s < SK_SLOTS; s++) begin
+      for (int k = 0; k < SK_NKB_MAX; k++) begin
+        if (wo_valid && s < wo_ntiles && k < wo_nkb && written.exists(wo_key(s, k))) begin
+          wo_repeat = 1'b1;
+        end
+        if (push_valid && s < push_ntiles && k < push_nkb && pushed.exists(push_key(s, k))) begin
+          push_repeat = 1'b1;
         end
       end
     end
@@ -245,14 +309,36 @@ module sk_seq_order_chk (
   always_ff @(posedge clk) begin
     if (rst | job_hs) begin
       written.delete();
-    end else if (wo_hs) begin
+      pushed.delete();
+    end else begin
       for (int s = 0; s < SK_SLOTS; s++) begin
         for (int k = 0; k < SK_NKB_MAX; k++) begin
-          if (s < wo_ntiles && k < wo_nkb) written[tile_key(s, k)] = 1'b1;
+          if (wo_hs && s < wo_ntiles && k < wo_nkb) written[wo_key(s, k)] = 1'b1;
+          if (push && s < push_ntiles && k < push_nkb) pushed[push_key(s, k)] = 1'b1;
         end
       end
     end
   end
+`endif
+
+  // The pipeline proof takes the walk's two properties as given; the walk
+  // proof shows them.
+`ifdef SK_FORMAL_WALK_GIVEN
+  p_push_once :
+  assume property (@(posedge clk) rst | ~push | ~push_repeat);
+  p_push_aligned :
+  assume property (@(posedge clk) rst | ~push_valid | (&push_aligned));
+`else
+  p_push_once :
+  assert property (@(posedge clk) rst | ~push | ~push_repeat);
+  p_push_aligned :
+  assert property (@(posedge clk) rst | ~push_valid | (&push_aligned));
+`endif
+`ifndef FORMAL
+  a_push_once :
+  assert property (@(posedge clk) disable iff (rst) push |-> !push_repeat);
+  a_push_aligned :
+  assert property (@(posedge clk) disable iff (rst) push_valid |-> &push_aligned);
 `endif
 
   p_tile_once :
@@ -266,23 +352,25 @@ module sk_seq_order_chk (
   // Retry bound
   // =========================================================================
   // commit_fails is the failure count on the restart record of the commit
-  // point. A failure charged there while the count is FAIL_LIMIT - 1 is the
-  // last one allowed.
+  // point, which holds a pass once the walk has pushed it (commit_live). A
+  // failure charged there while the count is FAIL_LIMIT - 1 is the last one
+  // allowed.
   logic last_fail;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       last_fail <= 1'b0;
     end else begin
-      last_fail <= running & commit_charge & (commit_fails == 2'(FAIL_LIMIT - 1));
+      last_fail <= running & commit_live & commit_charge & (commit_fails == 2'(FAIL_LIMIT - 1));
     end
   end
 
   p_retry_bound :
-  assert property (@(posedge clk) rst | ~running | (commit_fails <= 2'(RETRY_BOUND)));
+  assert property (@(posedge clk) rst | ~running | ~commit_live | (commit_fails <= 2'(RETRY_BOUND)));
 `ifndef FORMAL
   a_retry_bound :
-  assert property (@(posedge clk) disable iff (rst) running |-> commit_fails <= 2'(RETRY_BOUND));
+  assert property (@(posedge clk) disable iff (rst)
+      running && commit_live |-> commit_fails <= 2'(RETRY_BOUND));
 `endif
 
   p_last_fail_stops :
@@ -290,7 +378,8 @@ module sk_seq_order_chk (
 `ifndef FORMAL
   a_last_fail_stops :
   assert property (@(posedge clk) disable iff (rst)
-      running && commit_charge && commit_fails == 2'(FAIL_LIMIT - 1) |=> !running && dma_stop);
+      running && commit_live && commit_charge && commit_fails == 2'(FAIL_LIMIT - 1) |=>
+      !running && dma_stop);
 `endif
 
   // =========================================================================
@@ -369,8 +458,18 @@ bind sk_seq sk_seq_order_chk u_order_chk (
     .wo_tile_x    (wo_tile_x),
     .wo_kb0       (wo_kb0),
     .wo_nkb       (wo_nkb),
+    .push_valid   (push_valid),
+    .push_ready   (push_ready),
+    .push_ty0     (push_ty0),
+    .push_tx0     (push_tx0),
+    .push_ntiles  (push_ntiles),
+    .push_ly      (push_ly),
+    .push_lx      (push_lx),
+    .push_kb0     (push_kb0),
+    .push_nkb     (push_nkb),
     .running      (running),
     .stopping     (state_reg == ST_STOP),
+    .commit_live  (u_pass.commit_ptr_reg != u_pass.walk_ptr_reg),
     .commit_fails (u_pass.ring_fails[u_pass.commit_slot]),
     .commit_charge(u_log.charge[u_pass.commit_slot])
 );

@@ -1,0 +1,977 @@
+// ---------------------------------------------------------------------------
+// tb_seq.sv : sequencer retry and stop unit testbench
+// ---------------------------------------------------------------------------
+module tb_seq;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int TILES_W = SK_SLOTS * SK_TILE_W;
+  localparam int CL_LAT = 20;  // cluster: last item to cl_pass_done
+  localparam int CL_ERR_LAT = 22;  // cluster: item to its lane report
+  localparam int STOP_LIMIT = 2000;  // cycles from a stop cause to done_valid
+  localparam int JOB_LIMIT = 200000;
+
+  // Retries of a failing pass before the job stops. Retry is not built in
+  // this version, so the first failure stops the job.
+  localparam int RETRIES = 0;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk;
+  logic rst;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                  job_valid;
+  wire                   job_ready;
+  logic [ SK_DESC_W-1:0] job_desc;
+  logic                  job_abort;
+  wire                   done_valid;
+  wire  [           7:0] done_status;
+  wire  [ SK_ADDR_W-1:0] done_err_addr;
+  wire                   done_suspect_valid;
+  wire  [  SK_SRC_W-1:0] done_suspect_src;
+  wire                   log_valid;
+  wire  [ SK_TILE_W-1:0] log_tile_y;
+  wire  [ SK_TILE_W-1:0] log_tile_x;
+  wire  [  SK_SRC_W-1:0] log_src;
+  wire  [ SK_KIND_W-1:0] log_kind;
+  wire  [          31:0] log_syndrome;
+  wire                   af_valid;
+  logic                  af_ready;
+  logic                  af_done;
+  wire                   wf_valid;
+  logic                  wf_ready;
+  logic                  wf_done;
+  wire                   wo_valid;
+  logic                  wo_ready;
+  wire                   wo_stg_half;
+  wire  [           3:0] wo_ntiles;
+  wire  [   TILES_W-1:0] wo_tile_y;
+  wire  [   TILES_W-1:0] wo_tile_x;
+  wire  [   SK_KB_W-1:0] wo_kb0;
+  wire  [  SK_NKB_W-1:0] wo_nkb;
+  logic                  wo_read_done;
+  logic                  wo_retired;
+  wire                   dma_stop;
+  logic                  dma_idle;
+  logic                  bus_err_valid;
+  logic [           1:0] bus_err_resp;
+  logic [ SK_ADDR_W-1:0] bus_err_addr;
+  logic                  bus_timeout;
+  wire                   vf_valid;
+  logic                  vf_ready;
+  wire  [           3:0] vf_ntiles;
+  wire  [   TILES_W-1:0] vf_tile_y;
+  wire  [   TILES_W-1:0] vf_tile_x;
+  wire  [   SK_CB_W-1:0] vf_cb0;
+  wire  [           3:0] vf_ncb;
+  logic                  vf_done;
+  wire                   wt_rd_en;
+  wire                   cl_in_valid;
+  wire  [ SK_SLOT_W-1:0] cl_in_slot;
+  wire                   cl_in_last;
+  logic                  cl_pass_done;
+  wire                   dr_valid;
+  logic                  dr_ready;
+  wire  [           3:0] dr_ntiles;
+  wire  [   SK_KB_W-1:0] dr_kb0;
+  wire  [  SK_NKB_W-1:0] dr_nkb;
+  wire  [  SK_CNT_W-1:0] dr_cnt_expect;
+  logic                  dr_done;
+  logic                  sp_err_valid;
+  logic [  SK_SRC_W-1:0] sp_err_src;
+  logic                  sp_err_half;
+  logic [          31:0] sp_err_addr;
+  logic                  xf_err_valid;
+  logic [  SK_SRC_W-1:0] xf_err_src;
+  logic [ SK_KIND_W-1:0] xf_err_kind;
+  logic [ SK_SLOT_W-1:0] xf_err_slot;
+  logic [          31:0] xf_err_syndrome;
+  logic                  cl_err_valid;
+  logic [  SK_SRC_W-1:0] cl_err_src;
+  logic [ SK_KIND_W-1:0] cl_err_kind;
+  logic [ SK_SLOT_W-1:0] cl_err_slot;
+  logic [          31:0] cl_err_syndrome;
+  logic                  out_err_valid;
+  logic [  SK_SRC_W-1:0] out_err_src;
+  logic [ SK_KIND_W-1:0] out_err_kind;
+  logic [ SK_SLOT_W-1:0] out_err_slot;
+  logic [          31:0] out_err_syndrome;
+
+  sk_seq dut (
+      .clk               (clk),
+      .rst               (rst),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_desc          (job_desc),
+      .job_abort         (job_abort),
+      .done_valid        (done_valid),
+      .done_status       (done_status),
+      .done_err_addr     (done_err_addr),
+      .done_suspect_valid(done_suspect_valid),
+      .done_suspect_src  (done_suspect_src),
+      .log_valid         (log_valid),
+      .log_tile_y        (log_tile_y),
+      .log_tile_x        (log_tile_x),
+      .log_src           (log_src),
+      .log_kind          (log_kind),
+      .log_syndrome      (log_syndrome),
+      .busy_pulse        (),
+      .cfg_pad           (),
+      .cfg_relu          (),
+      .cfg_h             (),
+      .cfg_w             (),
+      .cfg_ho            (),
+      .cfg_wo            (),
+      .cfg_c             (),
+      .cfg_k             (),
+      .cfg_cb            (),
+      .cfg_bank_cols     (),
+      .cfg_in_addr       (),
+      .cfg_out_addr      (),
+      .cfg_wt_addr       (),
+      .cfg_par_addr      (),
+      .cfg_in_ps         (),
+      .cfg_in_rs         (),
+      .cfg_out_ps        (),
+      .cfg_out_rs        (),
+      .af_valid          (af_valid),
+      .af_ready          (af_ready),
+      .af_half           (),
+      .af_iy0            (),
+      .af_ix0            (),
+      .af_rows           (),
+      .af_cols           (),
+      .af_done           (af_done),
+      .wf_valid          (wf_valid),
+      .wf_ready          (wf_ready),
+      .wf_half           (),
+      .wf_kb0            (),
+      .wf_nkb            (),
+      .wf_done           (wf_done),
+      .wo_valid          (wo_valid),
+      .wo_ready          (wo_ready),
+      .wo_stg_half       (wo_stg_half),
+      .wo_ntiles         (wo_ntiles),
+      .wo_tile_y         (wo_tile_y),
+      .wo_tile_x         (wo_tile_x),
+      .wo_kb0            (wo_kb0),
+      .wo_nkb            (wo_nkb),
+      .wo_read_done      (wo_read_done),
+      .wo_retired        (wo_retired),
+      .dma_stop          (dma_stop),
+      .dma_idle          (dma_idle),
+      .bus_err_valid     (bus_err_valid),
+      .bus_err_resp      (bus_err_resp),
+      .bus_err_addr      (bus_err_addr),
+      .bus_timeout       (bus_timeout),
+      .vf_valid          (vf_valid),
+      .vf_ready          (vf_ready),
+      .vf_act_half       (),
+      .vf_v_half         (),
+      .vf_ntiles         (vf_ntiles),
+      .vf_reg_ty0        (),
+      .vf_reg_tx0        (),
+      .vf_tile_y         (vf_tile_y),
+      .vf_tile_x         (vf_tile_x),
+      .vf_cb0            (vf_cb0),
+      .vf_ncb            (vf_ncb),
+      .vf_done           (vf_done),
+      .wt_rd_en          (wt_rd_en),
+      .wt_rd_half        (),
+      .wt_rd_row         (),
+      .wx_valid          (),
+      .wx_row            (),
+      .vb_rd_en          (),
+      .vb_rd_half        (),
+      .vb_rd_addr        (),
+      .cl_in_valid       (cl_in_valid),
+      .cl_in_slot        (cl_in_slot),
+      .cl_in_kb          (),
+      .cl_in_first       (),
+      .cl_in_swap        (),
+      .cl_in_last        (cl_in_last),
+      .cl_in_acc_half    (),
+      .cl_pass_done      (cl_pass_done),
+      .dr_valid          (dr_valid),
+      .dr_ready          (dr_ready),
+      .dr_acc_half       (),
+      .dr_stg_half       (),
+      .dr_par_half       (),
+      .dr_ntiles         (dr_ntiles),
+      .dr_kb0            (dr_kb0),
+      .dr_nkb            (dr_nkb),
+      .dr_cnt_expect     (dr_cnt_expect),
+      .dr_done           (dr_done),
+      .sp_err_valid      (sp_err_valid),
+      .sp_err_src        (sp_err_src),
+      .sp_err_half       (sp_err_half),
+      .sp_err_addr       (sp_err_addr),
+      .xf_err_valid      (xf_err_valid),
+      .xf_err_src        (xf_err_src),
+      .xf_err_kind       (xf_err_kind),
+      .xf_err_slot       (xf_err_slot),
+      .xf_err_syndrome   (xf_err_syndrome),
+      .cl_err_valid      (cl_err_valid),
+      .cl_err_src        (cl_err_src),
+      .cl_err_kind       (cl_err_kind),
+      .cl_err_slot       (cl_err_slot),
+      .cl_err_syndrome   (cl_err_syndrome),
+      .out_err_valid     (out_err_valid),
+      .out_err_src       (out_err_src),
+      .out_err_kind      (out_err_kind),
+      .out_err_slot      (out_err_slot),
+      .out_err_syndrome  (out_err_syndrome)
+  );
+
+  // ===========================================================================
+  // Tally
+  // ===========================================================================
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Expected passes of a layer (loop nest of the unit specification)
+  // ===========================================================================
+  typedef struct {
+    int ntiles;
+    int ty[SK_SLOTS];
+    int tx[SK_SLOTS];
+    int kb0;
+    int nkb;
+  } pass_t;
+
+  pass_t passes[$];
+  int layer_cb;
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Region side in tiles (log2) from CB
+  function automatic void region_shape(input int cb, output int w_log, output int h_log);
+    if (cb <= 40) begin
+      w_log = 3;
+      h_log = 3;
+    end else if (cb <= 68) begin
+      w_log = 3;
+      h_log = 2;
+    end else if (cb <= 113) begin
+      w_log = 2;
+      h_log = 2;
+    end else if (cb <= 170) begin
+      w_log = 2;
+      h_log = 1;
+    end else begin
+      w_log = 1;
+      h_log = 1;
+    end
+  endfunction
+
+  function automatic int group_kbs(int cb);
+    int n = 64 / cb;
+    if (n > 8) n = 8;
+    if (n < 1) n = 1;
+    return n;
+  endfunction
+
+  // Z-Morton: x bit 0 lowest, then y bit 0, x bit 1, and so on
+  function automatic void z_decode(input int code, output int y, output int x);
+    y = 0;
+    x = 0;
+    for (int b = 0; b < 12; b++) begin
+      x |= ((code >> (2 * b)) & 1) << b;
+      y |= ((code >> (2 * b + 1)) & 1) << b;
+    end
+  endfunction
+
+  function automatic void build_passes(int h, int w, int pad, int c, int k);
+    int ho = pad ? h : h - 2;
+    int wo = pad ? w : w - 2;
+    int ty = ceil_div(ho, 2);
+    int tx = ceil_div(wo, 2);
+    int cb = ceil_div(c, 8);
+    int kb = ceil_div(k, 8);
+    int nkb = group_kbs(cb);
+    int w_log, h_log, ry, rx, side_w, side_h, code, y, x;
+    passes.delete();
+    layer_cb = cb;
+    region_shape(cb, w_log, h_log);
+    side_w = 1 << w_log;
+    side_h = 1 << h_log;
+    ry = ceil_div(ty, side_h);
+    rx = ceil_div(tx, side_w);
+    code = 0;
+    for (int found = 0; found < ry * rx; code++) begin
+      int rgy, rgx, ty0, tx0, th, tw;
+      z_decode(code, rgy, rgx);
+      if (rgy >= ry || rgx >= rx) continue;
+      found++;
+      ty0 = rgy * side_h;
+      tx0 = rgx * side_w;
+      th  = (ty - ty0 < side_h) ? ty - ty0 : side_h;
+      tw  = (tx - tx0 < side_w) ? tx - tx0 : side_w;
+      for (int kb0 = 0; kb0 < kb; kb0 += nkb) begin
+        pass_t p;
+        p.ntiles = 0;
+        p.kb0 = kb0;
+        p.nkb = (kb - kb0 < nkb) ? kb - kb0 : nkb;
+        for (int t = 0; t < 64; t++) begin
+          z_decode(t, y, x);
+          if (y >= th || x >= tw) continue;
+          p.ty[p.ntiles] = ty0 + y;
+          p.tx[p.ntiles] = tx0 + x;
+          p.ntiles++;
+          if (p.ntiles == SK_SLOTS) begin
+            passes.push_back(p);
+            p.ntiles = 0;
+          end
+        end
+        if (p.ntiles != 0) passes.push_back(p);
+      end
+    end
+  endfunction
+
+  function automatic bit tiles_match(int ntiles, logic [TILES_W-1:0] bus_y,
+                                     logic [TILES_W-1:0] bus_x, pass_t p);
+    if (ntiles != p.ntiles) return 0;
+    for (int s = 0; s < SK_SLOTS; s++) begin
+      int ey = (s < p.ntiles) ? p.ty[s] : 0;
+      int ex = (s < p.ntiles) ? p.tx[s] : 0;
+      if (bus_y[s*SK_TILE_W+:SK_TILE_W] != ey[SK_TILE_W-1:0]) return 0;
+      if (bus_x[s*SK_TILE_W+:SK_TILE_W] != ex[SK_TILE_W-1:0]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Neighbour stubs
+  // ===========================================================================
+  // Ready signals are drawn every cycle; each command is answered after a
+  // random latency, in order. A stop abandons the read clients, whose reads
+  // still drain for a few cycles.
+  logic af_busy;
+  logic wf_busy;
+  logic wo_busy;
+  logic vf_busy;
+  logic dr_busy;
+  logic dr_done_q;
+  int af_timer;
+  int wf_timer;
+  int wo_timer;
+  int vf_timer;
+  int dr_timer;
+  int rd_tail;
+  int retire_timers[$];
+  logic [CL_LAT:1] last_pipe;
+  int ready_pct;
+  int read_lat_max;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      af_busy <= 1'b0;
+      wf_busy <= 1'b0;
+      af_done <= 1'b0;
+      wf_done <= 1'b0;
+      rd_tail <= 0;
+    end else begin
+      af_done <= 1'b0;
+      wf_done <= 1'b0;
+      if (rd_tail != 0) rd_tail <= rd_tail - 1;
+      if (af_valid && af_ready) begin
+        af_busy  <= 1'b1;
+        af_timer <= $urandom_range(read_lat_max, 4);
+      end else if (af_busy && (dma_stop || bus_timeout)) begin
+        af_busy <= 1'b0;
+        rd_tail <= $urandom_range(12, 2);
+      end else if (af_busy) begin
+        if (af_timer == 0) begin
+          af_busy <= 1'b0;
+          af_done <= 1'b1;
+        end else begin
+          af_timer <= af_timer - 1;
+        end
+      end
+      if (wf_valid && wf_ready) begin
+        wf_busy  <= 1'b1;
+        wf_timer <= $urandom_range(read_lat_max, 4);
+      end else if (wf_busy && (dma_stop || bus_timeout)) begin
+        wf_busy <= 1'b0;
+        rd_tail <= $urandom_range(12, 2);
+      end else if (wf_busy) begin
+        if (wf_timer == 0) begin
+          wf_busy <= 1'b0;
+          wf_done <= 1'b1;
+        end else begin
+          wf_timer <= wf_timer - 1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wo_busy      <= 1'b0;
+      wo_read_done <= 1'b0;
+      wo_retired   <= 1'b0;
+      retire_timers.delete();
+    end else begin
+      wo_read_done <= 1'b0;
+      wo_retired   <= 1'b0;
+      foreach (retire_timers[i]) if (retire_timers[i] > 0) retire_timers[i]--;
+      if (retire_timers.size() != 0 && retire_timers[0] == 0) begin
+        void'(retire_timers.pop_front());
+        wo_retired <= 1'b1;
+      end
+      if (wo_valid && wo_ready) begin
+        wo_busy  <= 1'b1;
+        wo_timer <= $urandom_range(40, 4);
+      end else if (wo_busy) begin
+        if (wo_timer == 0) begin
+          wo_busy      <= 1'b0;
+          wo_read_done <= 1'b1;
+          retire_timers.push_back($urandom_range(60, 8));
+        end else begin
+          wo_timer <= wo_timer - 1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      af_ready <= 1'b0;
+      wf_ready <= 1'b0;
+      wo_ready <= 1'b0;
+      vf_ready <= 1'b0;
+      dr_ready <= 1'b0;
+      dma_idle <= 1'b0;
+    end else begin
+      af_ready <= !af_busy && !(af_valid && af_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
+      wf_ready <= !wf_busy && !(wf_valid && wf_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
+      wo_ready <= !wo_busy && !(wo_valid && wo_ready) && ($urandom_range(99) < ready_pct);
+      vf_ready <= !vf_busy && !(vf_valid && vf_ready) && ($urandom_range(99) < ready_pct);
+      dr_ready <= !dr_busy && !(dr_valid && dr_ready) && ($urandom_range(99) < ready_pct);
+      dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
+          !(af_valid && af_ready) && !(wf_valid && wf_ready) && !(wo_valid && wo_ready);
+    end
+  end
+
+  // Transform and output unit
+  always @(posedge clk) begin
+    if (rst) begin
+      vf_busy <= 1'b0;
+      vf_done <= 1'b0;
+      dr_busy <= 1'b0;
+      dr_done <= 1'b0;
+    end else begin
+      vf_done <= 1'b0;
+      dr_done <= 1'b0;
+      if (vf_valid && vf_ready) begin
+        vf_busy  <= 1'b1;
+        vf_timer <= vf_ntiles * vf_ncb + $urandom_range(6, 2);
+      end else if (vf_busy) begin
+        if (vf_timer == 0) begin
+          vf_busy <= 1'b0;
+          vf_done <= 1'b1;
+        end else begin
+          vf_timer <= vf_timer - 1;
+        end
+      end
+      if (dr_valid && dr_ready) begin
+        dr_busy  <= 1'b1;
+        dr_timer <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
+      end else if (dr_busy) begin
+        if (dr_timer == 0) begin
+          dr_busy <= 1'b0;
+          dr_done <= 1'b1;
+        end else begin
+          dr_timer <= dr_timer - 1;
+        end
+      end
+    end
+  end
+
+  // Cluster: fixed pipeline from the last item to cl_pass_done
+  always @(posedge clk) begin
+    if (rst) begin
+      last_pipe    <= '0;
+      cl_pass_done <= 1'b0;
+    end else begin
+      last_pipe    <= {last_pipe[CL_LAT-1:1], cl_in_valid && cl_in_last};
+      cl_pass_done <= last_pipe[CL_LAT-1];
+    end
+  end
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+  // Every command is compared with the expected pass of its position. A pass
+  // commits when its drain ends with no stop cause seen in the job.
+  int vf_count;
+  int dr_count;
+  int commit_count;
+  int wo_count;
+  int read_count;
+  int retire_count;
+  int items_last;
+  int done_count;
+  int cause_count;
+  longint cause_cycle;
+  logic stopped;
+  logic job_on;
+  logic af_valid_q;
+  logic wf_valid_q;
+  logic vf_valid_q;
+  logic dr_valid_q;
+  logic [7:0] last_status;
+  logic [SK_ADDR_W-1:0] last_err_addr;
+  logic last_suspect_valid;
+  logic [SK_SRC_W-1:0] last_suspect_src;
+  int commits_at_stop;
+
+  typedef struct {
+    int ty;
+    int tx;
+    int src;
+    int kind;
+    int syndrome;
+  } log_t;
+  log_t logs[$];
+
+  wire cause_now = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || bus_err_valid ||
+      job_abort || bus_timeout;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_on     <= 1'b0;
+      done_count <= 0;
+    end else begin
+      af_valid_q <= af_valid;
+      wf_valid_q <= wf_valid;
+      vf_valid_q <= vf_valid;
+      dr_valid_q <= dr_valid;
+
+      if (job_valid && job_ready) begin
+        job_on        <= 1'b1;
+        stopped       <= 1'b0;
+        vf_count      <= 0;
+        dr_count      <= 0;
+        commit_count  <= 0;
+        wo_count      <= 0;
+        read_count    <= 0;
+        retire_count  <= 0;
+        items_last    <= 0;
+        cause_count   <= 0;
+        logs.delete();
+      end else if (job_on) begin
+        if (cause_now) begin
+          cause_count <= cause_count + 1;
+          if (!stopped) begin
+            stopped         <= 1'b1;
+            cause_cycle     <= cycle;
+            commits_at_stop <= commit_count;
+          end
+        end
+
+        // New commands after a stop
+        if (stopped) begin
+          check(!(af_valid && !af_valid_q) && !(wf_valid && !wf_valid_q),
+                "fill command raised after a stop");
+          check(!(vf_valid && !vf_valid_q), "V fill raised after a stop");
+          check(!(dr_valid && !dr_valid_q), "drain raised after a stop");
+          check(!wt_rd_en || cycle <= cause_cycle + 1, "weight row issued after a stop");
+        end
+
+        if (vf_valid && vf_ready) begin
+          if (vf_count < passes.size()) begin
+            check(tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[vf_count]) &&
+                      vf_cb0 == 0 && vf_ncb == layer_cb,
+                  $sformatf("V fill %0d fields", vf_count));
+          end else begin
+            check(0, $sformatf("V fill %0d beyond the last pass", vf_count));
+          end
+          vf_count <= vf_count + 1;
+        end
+
+        if (dr_valid && dr_ready) begin
+          if (dr_count < passes.size()) begin
+            check(dr_ntiles == passes[dr_count].ntiles && dr_kb0 == passes[dr_count].kb0 &&
+                      dr_nkb == passes[dr_count].nkb && dr_cnt_expect == layer_cb,
+                  $sformatf("drain %0d fields", dr_count));
+          end else begin
+            check(0, $sformatf("drain %0d beyond the last pass", dr_count));
+          end
+          check(items_last > dr_count, $sformatf("drain %0d before its accumulate ended", dr_count));
+          dr_count <= dr_count + 1;
+        end
+
+        if (cl_in_valid && cl_in_last) items_last <= items_last + 1;
+        if (dr_done && !stopped && !cause_now) commit_count <= commit_count + 1;
+
+        if (wo_valid && wo_ready) begin
+          check(wo_count < commit_count, $sformatf("write-out %0d of an uncommitted pass", wo_count));
+          if (wo_count < passes.size()) begin
+            check(tiles_match(wo_ntiles, wo_tile_y, wo_tile_x, passes[wo_count]) &&
+                      wo_kb0 == passes[wo_count].kb0 && wo_nkb == passes[wo_count].nkb,
+                  $sformatf("write-out %0d fields", wo_count));
+          end
+          wo_count <= wo_count + 1;
+        end
+        if (wo_read_done) read_count <= read_count + 1;
+        if (wo_retired) retire_count <= retire_count + 1;
+
+        if (log_valid) begin
+          logs.push_back('{log_tile_y, log_tile_x, log_src, log_kind, log_syndrome});
+        end
+
+        if (done_valid) begin
+          job_on             <= 1'b0;
+          done_count         <= done_count + 1;
+          last_status        <= done_status;
+          last_err_addr      <= done_err_addr;
+          last_suspect_valid <= done_suspect_valid;
+          last_suspect_src   <= done_suspect_src;
+        end
+      end else begin
+        check(!done_valid, "done_valid outside a job");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+  task automatic clear_inputs();
+    job_valid     <= 1'b0;
+    job_desc      <= '0;
+    job_abort     <= 1'b0;
+    bus_err_valid <= 1'b0;
+    bus_err_resp  <= 2'b00;
+    bus_err_addr  <= '0;
+    bus_timeout   <= 1'b0;
+    sp_err_valid  <= 1'b0;
+    sp_err_src    <= '0;
+    sp_err_half   <= 1'b0;
+    sp_err_addr   <= '0;
+    xf_err_valid  <= 1'b0;
+    xf_err_src    <= '0;
+    xf_err_kind   <= '0;
+    xf_err_slot   <= '0;
+    xf_err_syndrome <= '0;
+    cl_err_valid  <= 1'b0;
+    cl_err_src    <= '0;
+    cl_err_kind   <= '0;
+    cl_err_slot   <= '0;
+    cl_err_syndrome <= '0;
+    out_err_valid <= 1'b0;
+    out_err_src   <= '0;
+    out_err_kind  <= '0;
+    out_err_slot  <= '0;
+    out_err_syndrome <= '0;
+  endtask
+
+  task automatic start_job(int h, int w, int pad, int c, int k);
+    logic [SK_DESC_W-1:0] d;
+    build_passes(h, w, pad, c, k);
+    d = '0;
+    d[SK_DF_OP+:2] = pad ? SK_OP_CONV3_PAD1 : SK_OP_CONV3_PAD0;
+    d[SK_DF_H+:SK_DIM_W] = SK_DIM_W'(h);
+    d[SK_DF_W+:SK_DIM_W] = SK_DIM_W'(w);
+    d[SK_DF_C+:SK_CH_W] = SK_CH_W'(c);
+    d[SK_DF_K+:SK_K_W] = SK_K_W'(k);
+    while (!job_ready) @(negedge clk);
+    job_valid = 1'b1;
+    job_desc  = d;
+    @(negedge clk);
+    job_valid = 1'b0;
+  endtask
+
+  task automatic wait_done(output bit ok);
+    int n = 0;
+    ok = 1;
+    while (job_on || job_valid) begin
+      @(negedge clk);
+      n++;
+      if (n > JOB_LIMIT) begin
+        ok = 0;
+        return;
+      end
+    end
+  endtask
+
+  // A clean job: every pass committed and written once, in order
+  task automatic run_clean(string name, int h, int w, int pad, int c, int k);
+    bit ok;
+    start_job(h, w, pad, c, k);
+    wait_done(ok);
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    check(last_status == SK_RES_OK, $sformatf("%s: status %0h", name, last_status));
+    check(vf_count == passes.size() && dr_count == passes.size() &&
+              commit_count == passes.size() && wo_count == passes.size() &&
+              retire_count == passes.size(),
+          $sformatf("%s: %0d passes, V fills %0d, drains %0d, commits %0d, writes %0d, retired %0d",
+                    name, passes.size(), vf_count, dr_count, commit_count, wo_count, retire_count));
+    check(logs.size() == 0, {name, ": no log entry"});
+    $display("%s: %0d passes clean", name, passes.size());
+  endtask
+
+  // After a stop: committed passes written and retired, nothing else written,
+  // one status, within the stop bound
+  task automatic check_stop(string name, logic [7:0] status, bit suspect, int src,
+                            logic [SK_ADDR_W-1:0] err_addr);
+    bit ok;
+    longint t0;
+    wait_done(ok);
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    t0 = cycle;
+    check(stopped, {name, ": stop cause seen"});
+    check(last_status == status, $sformatf("%s: status %0h, expected %0h", name, last_status, status));
+    check(last_suspect_valid == suspect && (!suspect || last_suspect_src == src[SK_SRC_W-1:0]),
+          $sformatf("%s: suspect %0b %0d", name, last_suspect_valid, last_suspect_src));
+    check(last_err_addr == err_addr, $sformatf("%s: error address %0h", name, last_err_addr));
+    check(wo_count == commits_at_stop && retire_count == wo_count,
+          $sformatf("%s: committed %0d at the stop, written %0d, retired %0d", name,
+                    commits_at_stop, wo_count, retire_count));
+    check(t0 - cause_cycle <= STOP_LIMIT, $sformatf("%s: stop took %0d cycles", name,
+                                                    t0 - cause_cycle));
+    $display("%s: stopped after %0d of %0d passes committed, %0d cycles", name, commits_at_stop,
+             passes.size(), t0 - cause_cycle);
+  endtask
+
+  task automatic check_log(string name, int pass_idx, int slot, int src, int kind, int syndrome);
+    int ty = (pass_idx < 0) ? 0 : passes[pass_idx].ty[slot];
+    int tx = (pass_idx < 0) ? 0 : passes[pass_idx].tx[slot];
+    check(logs.size() >= 1, {name, ": logged"});
+    if (logs.size() == 0) return;
+    check(logs[0].ty == ty && logs[0].tx == tx && logs[0].src == src && logs[0].kind == kind &&
+              logs[0].syndrome == syndrome,
+          $sformatf("%s: log tile (%0d, %0d) src %0d kind %0d syndrome %0h, expected (%0d, %0d) %0d %0d %0h",
+                    name, logs[0].ty, logs[0].tx, logs[0].src, logs[0].kind, logs[0].syndrome,
+                    ty, tx, src, kind, syndrome));
+  endtask
+
+  // Waits for a condition of the case, which must come before the job ends
+  `define WAIT_FOR(cond) \
+    begin \
+      int guard = 0; \
+      while (!(cond) && guard < JOB_LIMIT) begin \
+        @(negedge clk); \
+        guard++; \
+      end \
+      check(guard < JOB_LIMIT, `"case reached: cond`"); \
+    end
+
+  // ===========================================================================
+  // Fault cases, one per stage
+  // ===========================================================================
+  // V fill: an input-transform report while pass p fills
+  task automatic fault_vfill(int p, int slot);
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(vf_busy && vf_count == p + 1)
+    repeat (2) @(negedge clk);
+    xf_err_valid    <= 1'b1;
+    xf_err_src      <= SK_SRC_IN_XFORM;
+    xf_err_kind     <= SK_KIND_IN_SUM;
+    xf_err_slot     <= SK_SLOT_W'(slot);
+    xf_err_syndrome <= 32'h0000_1234;
+    @(negedge clk);
+    xf_err_valid <= 1'b0;
+    check_stop("fault_vfill", SK_RES_FAULT, 1, SK_SRC_IN_XFORM, '0);
+    check_log("fault_vfill", p, slot, SK_SRC_IN_XFORM, SK_KIND_IN_SUM, 32'h1234);
+  endtask
+
+  // Accumulate: a lane report for slot s of pass p, CL_ERR_LAT after the item
+  task automatic fault_accumulate(int p, int slot, int array);
+    int lag = 0;
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == slot && !cl_in_last)
+    repeat (CL_ERR_LAT) @(negedge clk);
+    cl_err_valid    <= 1'b1;
+    cl_err_src      <= SK_SRC_W'(array);
+    cl_err_kind     <= SK_KIND_LANE;
+    cl_err_slot     <= SK_SLOT_W'(slot);
+    cl_err_syndrome <= 32'h0000_0040;
+    @(negedge clk);
+    cl_err_valid <= 1'b0;
+    check_stop("fault_accumulate", SK_RES_FAULT, 1, array, '0);
+    check_log("fault_accumulate", p, slot, array, SK_KIND_LANE, 32'h40);
+  endtask
+
+  // Drain: an output-transform report while pass p drains
+  task automatic fault_drain(int p, int slot);
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(dr_busy && dr_count == p + 1)
+    repeat (3) @(negedge clk);
+    out_err_valid    <= 1'b1;
+    out_err_src      <= SK_SRC_OUT_XFORM;
+    out_err_kind     <= SK_KIND_OUT_SUM;
+    out_err_slot     <= SK_SLOT_W'(slot);
+    out_err_syndrome <= 32'h0000_0777;
+    @(negedge clk);
+    out_err_valid <= 1'b0;
+    check_stop("fault_drain", SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
+    check_log("fault_drain", p, slot, SK_SRC_OUT_XFORM, SK_KIND_OUT_SUM, 32'h777);
+  endtask
+
+  // V RAM double error on the read of slot s of pass p, seen at the cluster
+  // input with its data
+  task automatic fault_v_ram(int p, int slot);
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == slot && !cl_in_last)
+    sp_err_valid <= 1'b1;
+    sp_err_src   <= SK_SRC_V_RAM;
+    sp_err_half  <= 1'b0;
+    sp_err_addr  <= {8'd3, 8'd0, 16'(slot)};
+    @(negedge clk);
+    sp_err_valid <= 1'b0;
+    check_stop("fault_v_ram", SK_RES_FAULT, 1, SK_SRC_V_RAM, '0);
+    check_log("fault_v_ram", p, slot, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'(slot)});
+  endtask
+
+  // Third failure of one pass. Each failure is put in the pass's accumulate
+  // again; after RETRIES reruns the next one must stop the job, and no
+  // further attempt of the pass may start.
+  task automatic third_failure(int p);
+    int attempts = 0;
+    int vf_at_fail;
+    start_job(12, 12, 1, 8, 16);
+    for (int f = 0; f <= RETRIES; f++) begin
+      `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == 2)
+      attempts++;
+      repeat (CL_ERR_LAT) @(negedge clk);
+      cl_err_valid    <= 1'b1;
+      cl_err_src      <= SK_SRC_W'(5);
+      cl_err_kind     <= SK_KIND_LANE;
+      cl_err_slot     <= 3'd2;
+      cl_err_syndrome <= 32'h1;
+      @(negedge clk);
+      cl_err_valid <= 1'b0;
+    end
+    vf_at_fail = vf_count;
+    check_stop("third_failure", SK_RES_FAULT, 1, 5, '0);
+    check(attempts == RETRIES + 1, $sformatf("third_failure: %0d attempts", attempts));
+    check(dr_count <= p, $sformatf("third_failure: %0d drains, the failing pass is %0d", dr_count, p));
+    check(vf_count == vf_at_fail, "third_failure: no V fill after the last failure");
+  endtask
+
+  // Abort while reads are in flight
+  task automatic abort_in_flight();
+    start_job(18, 18, 1, 16, 72);
+    `WAIT_FOR((af_busy || wf_busy) && dr_count >= 2)
+    job_abort <= 1'b1;
+    @(negedge clk);
+    job_abort <= 1'b0;
+    check_stop("abort_in_flight", SK_RES_ABORTED, 0, 0, '0);
+    check(logs.size() == 0, "abort_in_flight: an abort is not logged");
+  endtask
+
+  // DECERR on a read with passes in flight
+  task automatic bus_error_read();
+    start_job(18, 18, 1, 16, 72);
+    `WAIT_FOR((af_busy || wf_busy) && wo_count >= 1)
+    bus_err_valid <= 1'b1;
+    bus_err_resp  <= 2'b11;
+    bus_err_addr  <= 40'h12_3456_7800;
+    @(negedge clk);
+    bus_err_valid <= 1'b0;
+    check_stop("bus_error_read", SK_RES_DECERR, 0, 0, 40'h12_3456_7800);
+    check_log("bus_error_read", -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h3456_7800);
+  endtask
+
+  // SLVERR on a write while a write-out is in flight and drains are pending
+  task automatic bus_error_write();
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(wo_busy && dr_busy)
+    bus_err_valid <= 1'b1;
+    bus_err_resp  <= 2'b10;
+    bus_err_addr  <= 40'h00_0001_0040;
+    @(negedge clk);
+    bus_err_valid <= 1'b0;
+    check_stop("bus_error_write", SK_RES_SLVERR, 0, 0, 40'h00_0001_0040);
+    check_log("bus_error_write", -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h0001_0040);
+  endtask
+
+  // Timeout: the job ends at once
+  task automatic timeout_in_flight();
+    longint t0;
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(dma_idle == 1'b0 && dr_count >= 1)
+    bus_timeout <= 1'b1;
+    t0 = cycle + 1;
+    @(negedge clk);
+    bus_timeout <= 1'b0;
+    while (job_on) @(negedge clk);
+    check(last_status == SK_RES_TIMEOUT, $sformatf("timeout: status %0h", last_status));
+    check(cycle - t0 <= 3, $sformatf("timeout: ended %0d cycles after the timeout", cycle - t0));
+    check(logs.size() == 0, "timeout: a timeout is not logged");
+    while (!job_ready) @(negedge clk);
+    $display("timeout: ended after %0d cycles", cycle - t0);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle        = 0;
+    ready_pct    = 70;
+    read_lat_max = 60;
+    clear_inputs();
+    rst = 1'b1;
+    repeat (8) @(negedge clk);
+    rst <= 1'b0;
+    repeat (4) @(negedge clk);
+
+    run_clean("clean_small", 12, 12, 1, 8, 16);
+    run_clean("clean_regions", 18, 18, 1, 16, 72);
+    run_clean("clean_pad0", 9, 13, 0, 3, 9);
+
+    fault_vfill(2, 3);
+    run_clean("after_vfill", 10, 10, 1, 8, 8);
+    fault_accumulate(1, 4, 7);
+    run_clean("after_accumulate", 10, 10, 1, 8, 8);
+    fault_drain(1, 2);
+    run_clean("after_drain", 10, 10, 1, 8, 8);
+    fault_v_ram(2, 5);
+    run_clean("after_v_ram", 10, 10, 1, 8, 8);
+    third_failure(1);
+    run_clean("after_third_failure", 10, 10, 1, 8, 8);
+    abort_in_flight();
+    run_clean("after_abort", 10, 10, 1, 8, 8);
+    bus_error_read();
+    run_clean("after_bus_error_read", 10, 10, 1, 8, 8);
+    bus_error_write();
+    run_clean("after_bus_error_write", 10, 10, 1, 8, 8);
+    timeout_in_flight();
+    run_clean("after_timeout", 10, 10, 1, 8, 8);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
+    $finish;
+  end
+
+endmodule
