@@ -2,11 +2,11 @@
 # sk_seq.sby : sequencer proofs, write order, retry bound and stop time
 # ---------------------------------------------------------------------------
 [tasks]
-order cut_walk cut_fill cut_issue
+order cut_walk cut_fill
 fields cut_walk cut_fill
 walk cut_issue cut_pass
-once cut_walk cut_fill cut_issue walk_given
-retry cut_walk cut_fill cut_issue
+once cut_walk cut_fill walk_given
+retry cut_walk cut_fill
 stop cut_walk cut_fill
 
 [options]
@@ -44,5 +44,5 @@ retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_r
 stop:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_stop_time %d
 
 [files]
-rtl ../../rtl
-sk_seq_formal.sv
+rtl
+dv/formal/sk_seq_formal.sv

@@ -388,9 +388,12 @@ module sk_seq_formal (
   // =========================================================================
   // A fixed pipeline: cl_pass_done follows the item tagged last after
   // cl_latency cycles, and lane reports come while items are in flight.
-  (* anyconst *) logic [4:0] cl_latency;
+  // cl_latency starts free and holds
+  logic [4:0] cl_latency;
   logic [CL_LAT_MAX:1] last_pipe;
   logic [5:0] cl_age;
+
+  always_ff @(posedge clk) cl_latency <= cl_latency;
 
   always_ff @(posedge clk) begin
     if (rst) begin

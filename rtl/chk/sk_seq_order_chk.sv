@@ -239,9 +239,17 @@ module sk_seq_order_chk (
   end
 
 `ifdef FORMAL
-  (* anyconst *) logic [SK_TILE_W-1:0] pick_ty;
-  (* anyconst *) logic [SK_TILE_W-1:0] pick_tx;
-  (* anyconst *) logic [SK_KB_W-1:0] pick_kb;
+  // The picked (tile, kb) is a register without reset that only holds its
+  // value, so the proof starts it free and keeps it constant.
+  logic [SK_TILE_W-1:0] pick_ty;
+  logic [SK_TILE_W-1:0] pick_tx;
+  logic [SK_KB_W-1:0] pick_kb;
+
+  always_ff @(posedge clk) begin
+    pick_ty <= pick_ty;
+    pick_tx <= pick_tx;
+    pick_kb <= pick_kb;
+  end
 
   logic [SK_SLOTS-1:0] wo_pick_slot;
   logic [SK_SLOTS-1:0] push_pick_slot;

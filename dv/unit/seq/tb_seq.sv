@@ -249,6 +249,11 @@ module tb_seq;
     end
   endtask
 
+  // Per-cycle rules count only their failures
+  task automatic watch(input bit ok, input string what);
+    if (!ok) check(0, what);
+  endtask
+
   // ===========================================================================
   // Expected passes of a layer (loop nest of the unit specification)
   // ===========================================================================
@@ -385,6 +390,7 @@ module tb_seq;
   logic [CL_LAT:1] last_pipe;
   int ready_pct;
   int read_lat_max;
+  bit wo_hold;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -468,7 +474,7 @@ module tb_seq;
     end else begin
       af_ready <= !af_busy && !(af_valid && af_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
       wf_ready <= !wf_busy && !(wf_valid && wf_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
-      wo_ready <= !wo_busy && !(wo_valid && wo_ready) && ($urandom_range(99) < ready_pct);
+      wo_ready <= !wo_busy && !(wo_valid && wo_ready) && !wo_hold && ($urandom_range(99) < ready_pct);
       vf_ready <= !vf_busy && !(vf_valid && vf_ready) && ($urandom_range(99) < ready_pct);
       dr_ready <= !dr_busy && !(dr_valid && dr_ready) && ($urandom_range(99) < ready_pct);
       dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
@@ -595,11 +601,11 @@ module tb_seq;
 
         // New commands after a stop
         if (stopped) begin
-          check(!(af_valid && !af_valid_q) && !(wf_valid && !wf_valid_q),
+          watch(!(af_valid && !af_valid_q) && !(wf_valid && !wf_valid_q),
                 "fill command raised after a stop");
-          check(!(vf_valid && !vf_valid_q), "V fill raised after a stop");
-          check(!(dr_valid && !dr_valid_q), "drain raised after a stop");
-          check(!wt_rd_en || cycle <= cause_cycle + 1, "weight row issued after a stop");
+          watch(!(vf_valid && !vf_valid_q), "V fill raised after a stop");
+          watch(!(dr_valid && !dr_valid_q), "drain raised after a stop");
+          watch(!wt_rd_en || cycle <= cause_cycle + 1, "weight row issued after a stop");
         end
 
         if (vf_valid && vf_ready) begin
@@ -653,7 +659,7 @@ module tb_seq;
           last_suspect_src   <= done_suspect_src;
         end
       end else begin
-        check(!done_valid, "done_valid outside a job");
+        watch(!done_valid, "done_valid outside a job");
       end
     end
   end
@@ -699,7 +705,14 @@ module tb_seq;
     d[SK_DF_W+:SK_DIM_W] = SK_DIM_W'(w);
     d[SK_DF_C+:SK_CH_W] = SK_CH_W'(c);
     d[SK_DF_K+:SK_K_W] = SK_K_W'(k);
-    while (!job_ready) @(negedge clk);
+    for (int n = 0; !job_ready; n++) begin
+      if (n == JOB_LIMIT) begin
+        check(0, "sequencer idle for the next job");
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "sequencer unit test failed");
+      end
+      @(negedge clk);
+    end
     job_valid = 1'b1;
     job_desc  = d;
     @(negedge clk);
@@ -876,6 +889,38 @@ module tb_seq;
     check(vf_count == vf_at_fail, "third_failure: no V fill after the last failure");
   endtask
 
+  // A stop while committed passes wait for the write client, which takes
+  // them only after the stop has begun. Every committed pass must still be
+  // written. With one pass waiting the stop is a drain fault of the next
+  // pass; with two waiting (both staging halves) it is an abort.
+  task automatic stop_write_waiting(int waiting);
+    string name = $sformatf("stop_write_waiting_%0d", waiting);
+    start_job(12, 12, 1, 8, 16);
+    wo_hold = 1'b1;
+    if (waiting == 1) begin
+      `WAIT_FOR(wo_valid && commit_count == 1 && dr_busy && dr_count == 2)
+      repeat (2) @(negedge clk);
+      out_err_valid    <= 1'b1;
+      out_err_src      <= SK_SRC_OUT_XFORM;
+      out_err_kind     <= SK_KIND_OUT_SUM;
+      out_err_slot     <= 3'd0;
+      out_err_syndrome <= 32'h0000_0003;
+      @(negedge clk);
+      out_err_valid <= 1'b0;
+    end else begin
+      `WAIT_FOR(wo_valid && commit_count == 2)
+      job_abort <= 1'b1;
+      @(negedge clk);
+      job_abort <= 1'b0;
+    end
+    repeat (200) @(negedge clk);
+    check(job_on, {name, ": the job waits for the committed passes"});
+    wo_hold = 1'b0;
+    if (waiting == 1) check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
+    else check_stop(name, SK_RES_ABORTED, 0, 0, '0);
+    check(wo_count == waiting, $sformatf("%s: %0d passes written", name, wo_count));
+  endtask
+
   // Abort while reads are in flight
   task automatic abort_in_flight();
     start_job(18, 18, 1, 16, 72);
@@ -916,18 +961,20 @@ module tb_seq;
   // Timeout: the job ends at once
   task automatic timeout_in_flight();
     longint t0;
+    longint ended;
     start_job(12, 12, 1, 8, 16);
     `WAIT_FOR(dma_idle == 1'b0 && dr_count >= 1)
     bus_timeout <= 1'b1;
     t0 = cycle + 1;
     @(negedge clk);
     bus_timeout <= 1'b0;
-    while (job_on) @(negedge clk);
+    `WAIT_FOR(!job_on)
+    ended = cycle - t0;
     check(last_status == SK_RES_TIMEOUT, $sformatf("timeout: status %0h", last_status));
-    check(cycle - t0 <= 3, $sformatf("timeout: ended %0d cycles after the timeout", cycle - t0));
+    check(ended <= 3, $sformatf("timeout: ended %0d cycles after the timeout", ended));
     check(logs.size() == 0, "timeout: a timeout is not logged");
-    while (!job_ready) @(negedge clk);
-    $display("timeout: ended after %0d cycles", cycle - t0);
+    `WAIT_FOR(job_ready)
+    $display("timeout: ended %0d cycles after the timeout, idle after %0d", ended, cycle - t0);
   endtask
 
   // ===========================================================================
@@ -940,6 +987,7 @@ module tb_seq;
     cycle        = 0;
     ready_pct    = 70;
     read_lat_max = 60;
+    wo_hold      = 1'b0;
     clear_inputs();
     rst = 1'b1;
     repeat (8) @(negedge clk);
@@ -960,6 +1008,10 @@ module tb_seq;
     run_clean("after_v_ram", 10, 10, 1, 8, 8);
     third_failure(1);
     run_clean("after_third_failure", 10, 10, 1, 8, 8);
+    stop_write_waiting(1);
+    run_clean("after_write_waiting_1", 10, 10, 1, 8, 8);
+    stop_write_waiting(2);
+    run_clean("after_write_waiting_2", 10, 10, 1, 8, 8);
     abort_in_flight();
     run_clean("after_abort", 10, 10, 1, 8, 8);
     bus_error_read();
