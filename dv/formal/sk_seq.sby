@@ -5,6 +5,7 @@
 order cut_walk cut_fill cut_log
 fields cut_walk cut_fill cut_log
 retry cut_walk cut_fill cut_log
+rerun cut_walk cut_fill cut_log
 once
 stop cut_walk cut_fill
 
@@ -19,7 +20,7 @@ timeout 2400
 once: smtbmc yices
 
 [script]
-read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 prep -top sk_seq_formal
 
 # The pass walk, the fill commands and the log queue are free where a
@@ -35,10 +36,11 @@ techmap t:$shiftx
 setundef -anyseq
 opt_clean
 
-order:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d
+order:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d */u_seq.u_order_chk.p_commit_clean %d
 fields: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_order %d
 once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_tile_once %d */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
-retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d */u_seq.u_order_chk.p_last_fail_stops %d
+retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d */u_seq.u_order_chk.p_third_stops %d
+rerun:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_no_rerun %d
 stop:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_stop_time %d
 
 [files]

@@ -43,6 +43,9 @@ module sk_seq_formal (
     out_err_kind,
     out_err_slot,
     out_err_syndrome,
+    cl_acc_pass,
+    xf_act_slot,
+    cl_err_pass,
     read_drained
 );
 
@@ -107,6 +110,9 @@ module sk_seq_formal (
   input logic [SK_KIND_W-1:0] out_err_kind;
   input logic [SK_SLOT_W-1:0] out_err_slot;
   input logic [31:0] out_err_syndrome;
+  input logic [SK_PASS_W-1:0] cl_acc_pass;
+  input logic [SK_SLOT_W-1:0] xf_act_slot;
+  input logic [SK_PASS_W-1:0] cl_err_pass;
   input logic read_drained;
 
   // =========================================================================
@@ -167,6 +173,8 @@ module sk_seq_formal (
       .af_ix0            (),
       .af_rows           (),
       .af_cols           (),
+      .af_ly0            (),
+      .af_lx0            (),
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
@@ -217,6 +225,10 @@ module sk_seq_formal (
       .cl_in_swap        (),
       .cl_in_last        (cl_in_last),
       .cl_in_acc_half    (),
+      .cl_in_pass        (),
+      .cl_acc_pass       (cl_acc_pass),
+      .xf_act_slot       (xf_act_slot),
+      .cl_err_pass       (cl_err_pass),
       .cl_pass_done      (cl_pass_done),
       .dr_valid          (dr_valid),
       .dr_ready          (dr_ready),
@@ -406,8 +418,17 @@ module sk_seq_formal (
     end
   end
 
+  // Reports name a pass in flight, between the commit point and the walk
+  wire [4:0] ring_commit = u_seq.u_pass.commit_ptr_reg;
+  wire [4:0] ring_ahead = u_seq.u_pass.walk_ptr_reg - ring_commit;
+  wire [4:0] err_pass_off = {1'b0, cl_err_pass} - ring_commit;
+  wire [4:0] acc_pass_off = {1'b0, cl_acc_pass} - ring_commit;
+
   always_comb begin
     assume ((cl_latency >= 5'd1) & (cl_latency <= 5'(CL_LAT_MAX)));
+    assume (~cl_err_valid | (err_pass_off[3:0] < ring_ahead[3:0]) | (ring_ahead == 5'd16));
+    assume (~sp_err_valid | (sp_err_src != SK_SRC_ACC_RAM) | (acc_pass_off[3:0] < ring_ahead[3:0]) |
+            (ring_ahead == 5'd16));
     assume (cl_pass_done == last_pipe[cl_latency]);
     assume (~cl_err_valid | (cl_age <= 6'(CL_LAT_MAX + CL_ERR_LAG)));
   end

@@ -48,9 +48,14 @@ module sk_seq_order_chk (
     push_nkb,
     running,
     stopping,
-    commit_live,
-    commit_fails,
-    commit_charge
+    commit,
+    walk_ptr,
+    commit_ptr,
+    vf_ptr,
+    dr_ptr,
+    ring_fails,
+    ring_charged,
+    charge
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -61,10 +66,12 @@ module sk_seq_order_chk (
   localparam integer KEY_W = 2 * SK_TILE_W + SK_KB_W;
   localparam integer LOC_W = 3;  // tile coordinate within a region
 
-  // The third failure of one pass stops the job. Retry is not built in this
-  // version, so the first failure already stops it.
-  localparam integer FAIL_LIMIT = 1;
-  localparam integer RETRY_BOUND = 2;
+  // The third failure of one pass stops the job, so a pass runs at most
+  // twice more after its first failure
+  localparam integer FAIL_LIMIT = 3;
+  localparam integer RETRY_BOUND = FAIL_LIMIT - 1;
+  localparam integer RING_DEPTH = 16;
+  localparam integer PTR_W = 5;
 
   // Cycles of its own that a stop may take before the idle state
   localparam integer STOP_CYCLES = 96;
@@ -113,18 +120,23 @@ module sk_seq_order_chk (
   input logic [SK_NKB_W-1:0] push_nkb;
   input logic running;
   input logic stopping;
-  input logic commit_live;
-  input logic [1:0] commit_fails;
-  input logic commit_charge;
+  input logic commit;
+  input logic [PTR_W-1:0] walk_ptr;
+  input logic [PTR_W-1:0] commit_ptr;
+  input logic [PTR_W-1:0] vf_ptr;
+  input logic [PTR_W-1:0] dr_ptr;
+  input logic [1:0] ring_fails[RING_DEPTH];
+  input logic [RING_DEPTH-1:0] ring_charged;
+  input logic [RING_DEPTH-1:0] charge;
 
   // =========================================================================
   // Job and stop
   // =========================================================================
   wire job_hs = job_valid & job_ready;
   wire dr_hs = dr_valid & dr_ready;
+  wire vf_hs = vf_valid & vf_ready;
+  wire port_stop = job_abort | bus_err_valid | bus_timeout;
   wire wo_hs = wo_valid & wo_ready;
-  wire fault = sp_err_valid | xf_err_valid | cl_err_valid | out_err_valid;
-  wire cause = fault | bus_err_valid | job_abort | bus_timeout;
 
   logic job_active;
   logic stopped;
@@ -138,12 +150,36 @@ module sk_seq_order_chk (
       stopped    <= 1'b0;
     end else begin
       if (done_valid) job_active <= 1'b0;
-      if (job_active & cause) stopped <= 1'b1;
+      if (job_active & port_stop) stopped <= 1'b1;
     end
   end
 
-  // A drain that ends before any stop cause of its job commits its pass
-  wire commit = dr_done & job_active & ~stopped & ~cause;
+  // A drain with an output-unit report, or one that ends after a stop cause
+  // seen at the ports, never commits its pass
+  logic drain_owed;
+  logic drain_faulted;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_owed    <= 1'b0;
+      drain_faulted <= 1'b0;
+    end else if (dr_hs) begin
+      drain_owed    <= 1'b1;
+      drain_faulted <= 1'b0;
+    end else begin
+      if (dr_done) drain_owed <= 1'b0;
+      if (drain_owed & out_err_valid) drain_faulted <= 1'b1;
+    end
+  end
+
+  p_commit_clean :
+  assert property (@(posedge clk)
+      rst | ~commit | ~(drain_faulted | out_err_valid | stopped | (job_active & port_stop)));
+`ifndef FORMAL
+  a_commit_clean :
+  assert property (@(posedge clk) disable iff (rst)
+      commit |-> !(drain_faulted || out_err_valid || stopped || (job_active && port_stop)));
+`endif
 
   // =========================================================================
   // Committed passes waiting for write-out
@@ -357,37 +393,59 @@ module sk_seq_order_chk (
 `endif
 
   // =========================================================================
-  // Retry bound
+  // Retry bound and reruns
   // =========================================================================
-  // commit_fails is the failure count on the restart record of the commit
-  // point, which holds a pass once the walk has pushed it (commit_live). A
-  // failure charged there while the count is FAIL_LIMIT - 1 is the last one
-  // allowed.
-  logic last_fail;
+  // The commit point holds a pass once the walk has pushed it. Its failure
+  // count stays within the bound while the job runs, and a failure charged
+  // to a pass whose count is already RETRY_BOUND stops the job at once.
+  wire [PTR_W-1:0] commit_slot = commit_ptr;
+  wire commit_live = (commit_ptr != walk_ptr);
+  wire [1:0] commit_fails = ring_fails[commit_slot[3:0]];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      last_fail <= 1'b0;
-    end else begin
-      last_fail <= running & commit_live & commit_charge & (commit_fails == 2'(FAIL_LIMIT - 1));
+  logic [RING_DEPTH-1:0] third_hit;
+  logic third_q;
+
+  always_comb begin
+    for (int n = 0; n < RING_DEPTH; n++) begin
+      third_hit[n] = charge[n] & ~ring_charged[n] & (ring_fails[n] == 2'(RETRY_BOUND));
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) third_q <= 1'b0;
+    else third_q <= running & (|third_hit);
+  end
+
   p_retry_bound :
-  assert property (@(posedge clk) rst | ~running | ~commit_live | (commit_fails <= 2'(RETRY_BOUND)));
+  assert property (@(posedge clk)
+      rst | ~running | ~commit_live | (commit_fails <= 2'(RETRY_BOUND)));
 `ifndef FORMAL
   a_retry_bound :
   assert property (@(posedge clk) disable iff (rst)
       running && commit_live |-> commit_fails <= 2'(RETRY_BOUND));
 `endif
 
-  p_last_fail_stops :
-  assert property (@(posedge clk) rst | ~last_fail | (~running & dma_stop));
+  p_third_stops :
+  assert property (@(posedge clk) rst | ~third_q | (~running & dma_stop));
 `ifndef FORMAL
-  a_last_fail_stops :
+  a_third_stops :
   assert property (@(posedge clk) disable iff (rst)
-      running && commit_live && commit_charge && commit_fails == 2'(FAIL_LIMIT - 1) |=>
-      !running && dma_stop);
+      running && (|third_hit) |=> !running && dma_stop);
+`endif
+
+  // Every V fill and drain is of a pass between the commit point and the
+  // walk, so no committed or written pass ever runs again
+  wire [PTR_W-1:0] walk_ahead = walk_ptr - commit_ptr;
+  wire vf_in_flight = ((vf_ptr - commit_ptr) < walk_ahead);
+  wire dr_in_flight = ((dr_ptr - commit_ptr) < walk_ahead);
+
+  p_no_rerun :
+  assert property (@(posedge clk)
+      rst | ((~vf_hs | vf_in_flight) & (~dr_hs | dr_in_flight)));
+`ifndef FORMAL
+  a_no_rerun :
+  assert property (@(posedge clk) disable iff (rst)
+      (!vf_hs || vf_in_flight) && (!dr_hs || dr_in_flight));
 `endif
 
   // =========================================================================
@@ -400,7 +458,6 @@ module sk_seq_order_chk (
   logic dr_owed;
   logic [AGE_W-1:0] stop_age;
 
-  wire vf_hs = vf_valid & vf_ready;
   wire neighbour_owes = vf_owed | dr_owed | ~dma_idle | (wo_valid & ~wo_ready);
 
   always_ff @(posedge clk) begin
@@ -477,7 +534,12 @@ bind sk_seq sk_seq_order_chk u_order_chk (
     .push_nkb     (push_nkb),
     .running      (running),
     .stopping     (state_reg == ST_STOP),
-    .commit_live  (u_pass.commit_ptr_reg != u_pass.walk_ptr_reg),
-    .commit_fails (u_pass.ring_fails[u_pass.commit_slot]),
-    .commit_charge(u_log.charge[u_pass.commit_slot])
+    .commit       (pass_commit),
+    .walk_ptr     (u_pass.walk_ptr_reg),
+    .commit_ptr   (u_pass.commit_ptr_reg),
+    .vf_ptr       (u_pass.vf_ptr_reg),
+    .dr_ptr       (u_pass.dr_ptr_reg),
+    .ring_fails   (u_pass.ring_fails),
+    .ring_charged (u_pass.ring_charged),
+    .charge       (charge)
 );

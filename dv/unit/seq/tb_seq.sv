@@ -13,9 +13,8 @@ module tb_seq;
   localparam int STOP_LIMIT = 2000;  // cycles from a stop cause to done_valid
   localparam int JOB_LIMIT = 200000;
 
-  // Retries of a failing pass before the job stops. Retry is not built in
-  // this version, so the first failure stops the job.
-  localparam int RETRIES = 0;
+  localparam int RETRIES = 2;  // a pass's third failure stops the job
+  localparam int RING = 1 << SK_PASS_W;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -80,6 +79,10 @@ module tb_seq;
   wire                   cl_in_valid;
   wire  [ SK_SLOT_W-1:0] cl_in_slot;
   wire                   cl_in_last;
+  wire  [ SK_PASS_W-1:0] cl_in_pass;
+  logic [ SK_PASS_W-1:0] cl_acc_pass;
+  logic [ SK_SLOT_W-1:0] xf_act_slot;
+  logic [ SK_PASS_W-1:0] cl_err_pass;
   logic                  cl_pass_done;
   wire                   dr_valid;
   logic                  dr_ready;
@@ -152,6 +155,8 @@ module tb_seq;
       .af_ix0            (),
       .af_rows           (),
       .af_cols           (),
+      .af_ly0            (),
+      .af_lx0            (),
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
@@ -202,6 +207,10 @@ module tb_seq;
       .cl_in_swap        (),
       .cl_in_last        (cl_in_last),
       .cl_in_acc_half    (),
+      .cl_in_pass        (cl_in_pass),
+      .cl_acc_pass       (cl_acc_pass),
+      .xf_act_slot       (xf_act_slot),
+      .cl_err_pass       (cl_err_pass),
       .cl_pass_done      (cl_pass_done),
       .dr_valid          (dr_valid),
       .dr_ready          (dr_ready),
@@ -531,17 +540,25 @@ module tb_seq;
   // ===========================================================================
   // Monitor
   // ===========================================================================
-  // Every command is compared with the expected pass of its position. A pass
-  // commits when its drain ends with no stop cause seen in the job.
-  int vf_count;
-  int dr_count;
+  // Every command is compared with the expected pass of its position. After
+  // a failure the V fills and drains start again at the commit point, the
+  // oldest pass not yet committed. A drain commits its pass when it ends with
+  // no stop seen and no failure put in that pass since its last V fill.
+  int vf_next;
+  int dr_next;
+  int dr_cur;
+  int vf_cur;
   int commit_count;
   int wo_count;
   int read_count;
   int retire_count;
-  int items_last;
   int done_count;
-  int cause_count;
+  int vf_fills[$];
+  bit fail_mark[$];
+  bit fail_pending;
+  bit expect_fault_stop;
+  longint fail_cycle;
+  longint last_item_cycle;
   longint cause_cycle;
   logic stopped;
   logic job_on;
@@ -564,8 +581,18 @@ module tb_seq;
   } log_t;
   log_t logs[$];
 
-  wire cause_now = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || bus_err_valid ||
-      job_abort || bus_timeout;
+  wire fault_now = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid;
+  wire port_stop_now = bus_err_valid || job_abort || bus_timeout;
+  wire stop_now = port_stop_now || (fault_now && expect_fault_stop);
+  wire raised = (af_valid && !af_valid_q) || (wf_valid && !wf_valid_q) ||
+      (vf_valid && !vf_valid_q) || (dr_valid && !dr_valid_q);
+
+  // A stimulus task marks the pass it puts a failure in
+  task automatic mark_fail(int p);
+    fail_mark[p] = 1'b1;
+    fail_pending = 1'b1;
+    fail_cycle   = cycle;
+  endtask
 
   always @(posedge clk) begin
     if (rst) begin
@@ -578,61 +605,82 @@ module tb_seq;
       dr_valid_q <= dr_valid;
 
       if (job_valid && job_ready) begin
-        job_on        <= 1'b1;
-        stopped       <= 1'b0;
-        vf_count      <= 0;
-        dr_count      <= 0;
-        commit_count  <= 0;
-        wo_count      <= 0;
-        read_count    <= 0;
-        retire_count  <= 0;
-        items_last    <= 0;
-        cause_count   <= 0;
+        job_on       <= 1'b1;
+        stopped      <= 1'b0;
+        vf_next      <= 0;
+        dr_next      <= 0;
+        commit_count <= 0;
+        wo_count     <= 0;
+        read_count   <= 0;
+        retire_count <= 0;
+        vf_fills.delete();
+        fail_mark.delete();
+        for (int i = 0; i < passes.size(); i++) begin
+          vf_fills.push_back(0);
+          fail_mark.push_back(1'b0);
+        end
+        fail_pending = 1'b0;
         logs.delete();
       end else if (job_on) begin
-        if (cause_now) begin
-          cause_count <= cause_count + 1;
-          if (!stopped) begin
-            stopped         <= 1'b1;
-            cause_cycle     <= cycle;
-            commits_at_stop <= commit_count;
-          end
+        if (stop_now && !stopped) begin
+          stopped         <= 1'b1;
+          cause_cycle     <= cycle;
+          commits_at_stop <= commit_count + ((dr_done && !stopped && !stop_now &&
+                                             !fail_mark[dr_cur]) ? 1 : 0);
         end
 
-        // New commands after a stop
+        // Nothing new after a stop, nor in the quiet time of a recovery
         if (stopped) begin
-          watch(!(af_valid && !af_valid_q) && !(wf_valid && !wf_valid_q),
-                "fill command raised after a stop");
-          watch(!(vf_valid && !vf_valid_q), "V fill raised after a stop");
-          watch(!(dr_valid && !dr_valid_q), "drain raised after a stop");
+          watch(!raised, "command raised after a stop");
           watch(!wt_rd_en || cycle <= cause_cycle + 1, "weight row issued after a stop");
+        end
+        // The rewind waits until the cluster has had no item for 64 cycles
+        if (cl_in_valid) last_item_cycle <= cycle;
+        if (fail_pending && cycle > fail_cycle + 2) begin
+          watch(!raised || cycle >= last_item_cycle + 64,
+                $sformatf("command raised %0d cycles after the last item of a recovery",
+                          cycle - last_item_cycle));
         end
 
         if (vf_valid && vf_ready) begin
-          if (vf_count < passes.size()) begin
-            check(tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[vf_count]) &&
-                      vf_cb0 == 0 && vf_ncb == layer_cb,
-                  $sformatf("V fill %0d fields", vf_count));
-          end else begin
-            check(0, $sformatf("V fill %0d beyond the last pass", vf_count));
+          int i = -1;
+          if (fail_pending && commit_count < passes.size() &&
+              tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[commit_count])) begin
+            i = commit_count;
+            dr_next <= commit_count;
+            fail_pending = 1'b0;
+          end else if (vf_next < passes.size() &&
+                       tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[vf_next])) begin
+            i = vf_next;
           end
-          vf_count <= vf_count + 1;
+          check(i >= 0 && vf_cb0 == 0 && vf_ncb == layer_cb,
+                $sformatf("V fill of pass %0d (next %0d, commit point %0d) fields", i, vf_next,
+                          commit_count));
+          if (i >= 0) begin
+            vf_cur  <= i;
+            vf_next <= i + 1;
+            vf_fills[i]++;
+            fail_mark[i] = 1'b0;
+          end
         end
 
         if (dr_valid && dr_ready) begin
-          if (dr_count < passes.size()) begin
-            check(dr_ntiles == passes[dr_count].ntiles && dr_kb0 == passes[dr_count].kb0 &&
-                      dr_nkb == passes[dr_count].nkb && dr_cnt_expect == layer_cb,
-                  $sformatf("drain %0d fields", dr_count));
+          if (dr_next < passes.size()) begin
+            check(dr_ntiles == passes[dr_next].ntiles && dr_kb0 == passes[dr_next].kb0 &&
+                      dr_nkb == passes[dr_next].nkb && dr_cnt_expect == layer_cb,
+                  $sformatf("drain of pass %0d fields", dr_next));
           end else begin
-            check(0, $sformatf("drain %0d beyond the last pass", dr_count));
+            check(0, $sformatf("drain %0d beyond the last pass", dr_next));
           end
-          check(items_last > dr_count, $sformatf("drain %0d before its accumulate ended", dr_count));
-          dr_count <= dr_count + 1;
+          dr_cur  <= dr_next;
+          dr_next <= dr_next + 1;
         end
 
-        if (cl_in_valid && cl_in_last) items_last <= items_last + 1;
-        if (dr_done && !stopped && !cause_now) commit_count <= commit_count + 1;
+        if (dr_done && !stopped && !stop_now && !fail_mark[dr_cur]) begin
+          check(dr_cur == commit_count, $sformatf("pass %0d commits before pass %0d", dr_cur,
+                                                  commit_count));
+          commit_count <= commit_count + 1;
+        end
 
         if (wo_valid && wo_ready) begin
           check(wo_count < commit_count, $sformatf("write-out %0d of an uncommitted pass", wo_count));
@@ -694,6 +742,9 @@ module tb_seq;
     out_err_kind  <= '0;
     out_err_slot  <= '0;
     out_err_syndrome <= '0;
+    cl_acc_pass   <= '0;
+    xf_act_slot   <= '0;
+    cl_err_pass   <= '0;
   endtask
 
   task automatic start_job(int h, int w, int pad, int c, int k);
@@ -732,21 +783,32 @@ module tb_seq;
     end
   endtask
 
-  // A clean job: every pass committed and written once, in order
-  task automatic run_clean(string name, int h, int w, int pad, int c, int k);
+  // Absolute index of the pass whose ring record is ring_index
+  function automatic int pass_of(int ring_index);
+    return commit_count + ((ring_index - commit_count) % RING + RING) % RING;
+  endfunction
+
+  // A job that ends well: every pass committed and written once, in order
+  task automatic check_ok(string name, int failures);
     bit ok;
-    start_job(h, w, pad, c, k);
     wait_done(ok);
     check(ok, {name, ": job ended"});
     if (!ok) return;
     check(last_status == SK_RES_OK, $sformatf("%s: status %0h", name, last_status));
-    check(vf_count == passes.size() && dr_count == passes.size() &&
-              commit_count == passes.size() && wo_count == passes.size() &&
+    check(commit_count == passes.size() && wo_count == passes.size() &&
               retire_count == passes.size(),
-          $sformatf("%s: %0d passes, V fills %0d, drains %0d, commits %0d, writes %0d, retired %0d",
-                    name, passes.size(), vf_count, dr_count, commit_count, wo_count, retire_count));
-    check(logs.size() == 0, {name, ": no log entry"});
-    $display("%s: %0d passes clean", name, passes.size());
+          $sformatf("%s: %0d passes, commits %0d, writes %0d, retired %0d", name, passes.size(),
+                    commit_count, wo_count, retire_count));
+    check(logs.size() == failures, $sformatf("%s: %0d log entries for %0d failures", name,
+                                             logs.size(), failures));
+    $display("%s: %0d passes written, %0d failures recovered", name, passes.size(), failures);
+  endtask
+
+  task automatic run_clean(string name, int h, int w, int pad, int c, int k);
+    start_job(h, w, pad, c, k);
+    check_ok(name, 0);
+    foreach (vf_fills[i]) check(vf_fills[i] == 1, $sformatf("%s: pass %0d filled %0d times", name,
+                                                             i, vf_fills[i]));
   endtask
 
   // After a stop: committed passes written and retired, nothing else written,
@@ -773,16 +835,17 @@ module tb_seq;
              passes.size(), t0 - cause_cycle);
   endtask
 
-  task automatic check_log(string name, int pass_idx, int slot, int src, int kind, int syndrome);
+  task automatic check_log(string name, int entry, int pass_idx, int slot, int src, int kind,
+                           int syndrome);
     int ty = (pass_idx < 0) ? 0 : passes[pass_idx].ty[slot];
     int tx = (pass_idx < 0) ? 0 : passes[pass_idx].tx[slot];
-    check(logs.size() >= 1, {name, ": logged"});
-    if (logs.size() == 0) return;
-    check(logs[0].ty == ty && logs[0].tx == tx && logs[0].src == src && logs[0].kind == kind &&
-              logs[0].syndrome == syndrome,
+    check(logs.size() > entry, {name, ": logged"});
+    if (logs.size() <= entry) return;
+    check(logs[entry].ty == ty && logs[entry].tx == tx && logs[entry].src == src &&
+              logs[entry].kind == kind && logs[entry].syndrome == syndrome,
           $sformatf("%s: log tile (%0d, %0d) src %0d kind %0d syndrome %0h, expected (%0d, %0d) %0d %0d %0h",
-                    name, logs[0].ty, logs[0].tx, logs[0].src, logs[0].kind, logs[0].syndrome,
-                    ty, tx, src, kind, syndrome));
+                    name, logs[entry].ty, logs[entry].tx, logs[entry].src, logs[entry].kind,
+                    logs[entry].syndrome, ty, tx, src, kind, syndrome));
   endtask
 
   // Waits for a condition of the case, which must come before the job ends
@@ -797,13 +860,16 @@ module tb_seq;
     end
 
   // ===========================================================================
-  // Fault cases, one per stage
+  // Failures, one per stage
   // ===========================================================================
+  // Each puts one failure in pass p, in the stage named, and returns. The
+  // failure is logged with the tile of its slot.
+
   // V fill: an input-transform report while pass p fills
-  task automatic fault_vfill(int p, int slot);
-    start_job(12, 12, 1, 8, 16);
-    `WAIT_FOR(vf_busy && vf_count == p + 1)
+  task automatic fail_vfill(int p, int slot);
+    `WAIT_FOR(vf_busy && vf_cur == p && fail_mark[p] == 1'b0)
     repeat (2) @(negedge clk);
+    mark_fail(p);
     xf_err_valid    <= 1'b1;
     xf_err_src      <= SK_SRC_IN_XFORM;
     xf_err_kind     <= SK_KIND_IN_SUM;
@@ -811,32 +877,32 @@ module tb_seq;
     xf_err_syndrome <= 32'h0000_1234;
     @(negedge clk);
     xf_err_valid <= 1'b0;
-    check_stop("fault_vfill", SK_RES_FAULT, 1, SK_SRC_IN_XFORM, '0);
-    check_log("fault_vfill", p, slot, SK_SRC_IN_XFORM, SK_KIND_IN_SUM, 32'h1234);
   endtask
 
-  // Accumulate: a lane report for slot s of pass p, CL_ERR_LAT after the item
-  task automatic fault_accumulate(int p, int slot, int array);
-    int lag = 0;
-    start_job(12, 12, 1, 8, 16);
-    `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == slot && !cl_in_last)
+  // Accumulate: a lane report for slot s of pass p, CL_ERR_LAT after the
+  // item, carrying the item's pass
+  task automatic fail_accumulate(int p, int slot, int array);
+    logic [SK_PASS_W-1:0] ring_index;
+    `WAIT_FOR(cl_in_valid && pass_of(cl_in_pass) == p && cl_in_slot == slot && !cl_in_last &&
+              fail_mark[p] == 1'b0)
+    ring_index = cl_in_pass;
     repeat (CL_ERR_LAT) @(negedge clk);
+    mark_fail(p);
     cl_err_valid    <= 1'b1;
     cl_err_src      <= SK_SRC_W'(array);
     cl_err_kind     <= SK_KIND_LANE;
     cl_err_slot     <= SK_SLOT_W'(slot);
     cl_err_syndrome <= 32'h0000_0040;
+    cl_err_pass     <= ring_index;
     @(negedge clk);
     cl_err_valid <= 1'b0;
-    check_stop("fault_accumulate", SK_RES_FAULT, 1, array, '0);
-    check_log("fault_accumulate", p, slot, array, SK_KIND_LANE, 32'h40);
   endtask
 
   // Drain: an output-transform report while pass p drains
-  task automatic fault_drain(int p, int slot);
-    start_job(12, 12, 1, 8, 16);
-    `WAIT_FOR(dr_busy && dr_count == p + 1)
+  task automatic fail_drain(int p, int slot);
+    `WAIT_FOR(dr_busy && dr_cur == p && fail_mark[p] == 1'b0)
     repeat (3) @(negedge clk);
+    mark_fail(p);
     out_err_valid    <= 1'b1;
     out_err_src      <= SK_SRC_OUT_XFORM;
     out_err_kind     <= SK_KIND_OUT_SUM;
@@ -844,69 +910,102 @@ module tb_seq;
     out_err_syndrome <= 32'h0000_0777;
     @(negedge clk);
     out_err_valid <= 1'b0;
-    check_stop("fault_drain", SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
-    check_log("fault_drain", p, slot, SK_SRC_OUT_XFORM, SK_KIND_OUT_SUM, 32'h777);
   endtask
 
   // V RAM double error on the read of slot s of pass p, seen at the cluster
   // input with its data
-  task automatic fault_v_ram(int p, int slot);
-    start_job(12, 12, 1, 8, 16);
-    `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == slot && !cl_in_last)
+  task automatic fail_v_ram(int p, int slot, bit in_drain);
+    `WAIT_FOR(cl_in_valid && pass_of(cl_in_pass) == p && cl_in_slot == slot && !cl_in_last &&
+              fail_mark[p] == 1'b0 && (dr_busy == in_drain))
+    mark_fail(p);
     sp_err_valid <= 1'b1;
     sp_err_src   <= SK_SRC_V_RAM;
     sp_err_half  <= 1'b0;
     sp_err_addr  <= {8'd3, 8'd0, 16'(slot)};
     @(negedge clk);
     sp_err_valid <= 1'b0;
-    check_stop("fault_v_ram", SK_RES_FAULT, 1, SK_SRC_V_RAM, '0);
-    check_log("fault_v_ram", p, slot, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'(slot)});
   endtask
 
-  // Third failure of one pass. Each failure is put in the pass's accumulate
-  // again; after RETRIES reruns the next one must stop the job, and no
-  // further attempt of the pass may start.
-  task automatic third_failure(int p);
-    int attempts = 0;
-    int vf_at_fail;
+  // One failure in one stage; the pass runs again and the job ends well
+  task automatic recover_stage(string stage);
     start_job(12, 12, 1, 8, 16);
-    for (int f = 0; f <= RETRIES; f++) begin
-      `WAIT_FOR(cl_in_valid && items_last == p && cl_in_slot == 2)
-      attempts++;
-      repeat (CL_ERR_LAT) @(negedge clk);
-      cl_err_valid    <= 1'b1;
-      cl_err_src      <= SK_SRC_W'(5);
-      cl_err_kind     <= SK_KIND_LANE;
-      cl_err_slot     <= 3'd2;
-      cl_err_syndrome <= 32'h1;
-      @(negedge clk);
-      cl_err_valid <= 1'b0;
+    case (stage)
+      "vfill": fail_vfill(2, 3);
+      "accumulate": fail_accumulate(1, 4, 7);
+      "drain": fail_drain(1, 2);
+      "v_ram": fail_v_ram(0, 5, 1'b0);
+      default: fail_v_ram(2, 5, 1'b1);
+    endcase
+    check_ok({"recover_", stage}, 1);
+    case (stage)
+      "vfill": check_log("recover_vfill", 0, 2, 3, SK_SRC_IN_XFORM, SK_KIND_IN_SUM, 32'h1234);
+      "accumulate": check_log("recover_accumulate", 0, 1, 4, 7, SK_KIND_LANE, 32'h40);
+      "drain": check_log("recover_drain", 0, 1, 2, SK_SRC_OUT_XFORM, SK_KIND_OUT_SUM, 32'h777);
+      "v_ram":
+      check_log("recover_v_ram", 0, 0, 5, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'd5});
+      default:
+      check_log({"recover_", stage}, 0, 2, 5, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'd5});
+    endcase
+    check(vf_fills[stage == "v_ram" ? 0 : (stage == "accumulate" || stage == "drain") ? 1 : 2] >= 2,
+          {"recover_", stage, ": the failing pass ran again"});
+  endtask
+
+  // Two failures of one pass are retried; the third stops the job, logs its
+  // source as suspect, and no further attempt of the pass starts
+  task automatic failures_of_one_pass(int count);
+    string name = $sformatf("failures_%0d", count);
+    int p = 1;
+    int fills;
+    start_job(12, 12, 1, 8, 16);
+    for (int f = 0; f < count; f++) begin
+      if (f == RETRIES) expect_fault_stop = 1'b1;
+      case (f)
+        0: fail_accumulate(p, 2, 5);
+        1: fail_vfill(p, 1);
+        default: fail_drain(p, 6);
+      endcase
     end
-    vf_at_fail = vf_count;
-    check_stop("third_failure", SK_RES_FAULT, 1, 5, '0);
-    check(attempts == RETRIES + 1, $sformatf("third_failure: %0d attempts", attempts));
-    check(dr_count <= p, $sformatf("third_failure: %0d drains, the failing pass is %0d", dr_count, p));
-    check(vf_count == vf_at_fail, "third_failure: no V fill after the last failure");
+    fills = vf_fills[p];
+    if (count > RETRIES) begin
+      check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
+      check(vf_fills[p] == fills && fills == RETRIES + 1,
+            $sformatf("%s: pass %0d filled %0d times", name, p, vf_fills[p]));
+      check(wo_count <= p, $sformatf("%s: %0d passes written, the failing pass is %0d", name,
+                                     wo_count, p));
+    end else begin
+      check_ok(name, count);
+      check(vf_fills[p] == count + 1, $sformatf("%s: pass %0d filled %0d times", name, p,
+                                                vf_fills[p]));
+    end
+    expect_fault_stop = 1'b0;
+  endtask
+
+  // One failure in each of three passes in flight: every pass keeps its own
+  // count, so the job ends well
+  task automatic failures_in_three_passes();
+    start_job(12, 12, 1, 8, 16);
+    fail_accumulate(1, 3, 2);
+    fail_accumulate(2, 3, 9);
+    fail_drain(3, 0);
+    check_ok("failures_in_three_passes", 3);
   endtask
 
   // A stop while committed passes wait for the write client, which takes
   // them only after the stop has begun. Every committed pass must still be
-  // written. With one pass waiting the stop is a drain fault of the next
-  // pass; with two waiting (both staging halves) it is an abort.
+  // written. With one pass waiting the stop is a bus error; with two waiting
+  // (both staging halves) it is an abort.
   task automatic stop_write_waiting(int waiting);
     string name = $sformatf("stop_write_waiting_%0d", waiting);
     start_job(12, 12, 1, 8, 16);
     wo_hold = 1'b1;
     if (waiting == 1) begin
-      `WAIT_FOR(wo_valid && commit_count == 1 && dr_busy && dr_count == 2)
+      `WAIT_FOR(wo_valid && commit_count == 1 && dr_busy)
       repeat (2) @(negedge clk);
-      out_err_valid    <= 1'b1;
-      out_err_src      <= SK_SRC_OUT_XFORM;
-      out_err_kind     <= SK_KIND_OUT_SUM;
-      out_err_slot     <= 3'd0;
-      out_err_syndrome <= 32'h0000_0003;
+      bus_err_valid <= 1'b1;
+      bus_err_resp  <= 2'b10;
+      bus_err_addr  <= 40'h00_0002_0000;
       @(negedge clk);
-      out_err_valid <= 1'b0;
+      bus_err_valid <= 1'b0;
     end else begin
       `WAIT_FOR(wo_valid && commit_count == 2)
       job_abort <= 1'b1;
@@ -916,7 +1015,7 @@ module tb_seq;
     repeat (200) @(negedge clk);
     check(job_on, {name, ": the job waits for the committed passes"});
     wo_hold = 1'b0;
-    if (waiting == 1) check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
+    if (waiting == 1) check_stop(name, SK_RES_SLVERR, 0, 0, 40'h00_0002_0000);
     else check_stop(name, SK_RES_ABORTED, 0, 0, '0);
     check(wo_count == waiting, $sformatf("%s: %0d passes written", name, wo_count));
   endtask
@@ -924,12 +1023,23 @@ module tb_seq;
   // Abort while reads are in flight
   task automatic abort_in_flight();
     start_job(18, 18, 1, 16, 72);
-    `WAIT_FOR((af_busy || wf_busy) && dr_count >= 2)
+    `WAIT_FOR((af_busy || wf_busy) && commit_count >= 2)
     job_abort <= 1'b1;
     @(negedge clk);
     job_abort <= 1'b0;
     check_stop("abort_in_flight", SK_RES_ABORTED, 0, 0, '0);
     check(logs.size() == 0, "abort_in_flight: an abort is not logged");
+  endtask
+
+  // An abort in the quiet time of a recovery
+  task automatic abort_in_recovery();
+    start_job(12, 12, 1, 8, 16);
+    fail_accumulate(2, 1, 4);
+    repeat (10) @(negedge clk);
+    job_abort <= 1'b1;
+    @(negedge clk);
+    job_abort <= 1'b0;
+    check_stop("abort_in_recovery", SK_RES_ABORTED, 0, 0, '0);
   endtask
 
   // DECERR on a read with passes in flight
@@ -942,10 +1052,10 @@ module tb_seq;
     @(negedge clk);
     bus_err_valid <= 1'b0;
     check_stop("bus_error_read", SK_RES_DECERR, 0, 0, 40'h12_3456_7800);
-    check_log("bus_error_read", -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h3456_7800);
+    check_log("bus_error_read", 0, -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h3456_7800);
   endtask
 
-  // SLVERR on a write while a write-out is in flight and drains are pending
+  // SLVERR on a write while a write-out is in flight and a drain runs
   task automatic bus_error_write();
     start_job(12, 12, 1, 8, 16);
     `WAIT_FOR(wo_busy && dr_busy)
@@ -955,7 +1065,7 @@ module tb_seq;
     @(negedge clk);
     bus_err_valid <= 1'b0;
     check_stop("bus_error_write", SK_RES_SLVERR, 0, 0, 40'h00_0001_0040);
-    check_log("bus_error_write", -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h0001_0040);
+    check_log("bus_error_write", 0, -1, 0, SK_SRC_BUS, SK_KIND_BUS, 32'h0001_0040);
   endtask
 
   // Timeout: the job ends at once
@@ -963,7 +1073,7 @@ module tb_seq;
     longint t0;
     longint ended;
     start_job(12, 12, 1, 8, 16);
-    `WAIT_FOR(dma_idle == 1'b0 && dr_count >= 1)
+    `WAIT_FOR(dma_idle == 1'b0 && commit_count >= 1)
     bus_timeout <= 1'b1;
     t0 = cycle + 1;
     @(negedge clk);
@@ -988,32 +1098,43 @@ module tb_seq;
     ready_pct    = 70;
     read_lat_max = 60;
     wo_hold      = 1'b0;
+    expect_fault_stop = 1'b0;
     clear_inputs();
     rst = 1'b1;
     repeat (8) @(negedge clk);
     rst <= 1'b0;
     repeat (4) @(negedge clk);
 
+    // A V RAM double error while another pass drains; it runs alone, as a
+    // listed known issue
+    if ($test$plusargs("v_ram_in_drain")) begin
+      recover_stage("v_ram_in_drain");
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
+      $finish;
+    end
+
     run_clean("clean_small", 12, 12, 1, 8, 16);
     run_clean("clean_regions", 18, 18, 1, 16, 72);
     run_clean("clean_pad0", 9, 13, 0, 3, 9);
 
-    fault_vfill(2, 3);
-    run_clean("after_vfill", 10, 10, 1, 8, 8);
-    fault_accumulate(1, 4, 7);
-    run_clean("after_accumulate", 10, 10, 1, 8, 8);
-    fault_drain(1, 2);
-    run_clean("after_drain", 10, 10, 1, 8, 8);
-    fault_v_ram(2, 5);
-    run_clean("after_v_ram", 10, 10, 1, 8, 8);
-    third_failure(1);
+    recover_stage("vfill");
+    recover_stage("accumulate");
+    recover_stage("drain");
+    recover_stage("v_ram");
+    failures_of_one_pass(2);
+    failures_of_one_pass(3);
     run_clean("after_third_failure", 10, 10, 1, 8, 8);
+    failures_in_three_passes();
+
     stop_write_waiting(1);
     run_clean("after_write_waiting_1", 10, 10, 1, 8, 8);
     stop_write_waiting(2);
     run_clean("after_write_waiting_2", 10, 10, 1, 8, 8);
     abort_in_flight();
     run_clean("after_abort", 10, 10, 1, 8, 8);
+    abort_in_recovery();
+    run_clean("after_abort_in_recovery", 10, 10, 1, 8, 8);
     bus_error_read();
     run_clean("after_bus_error_read", 10, 10, 1, 8, 8);
     bus_error_write();
