@@ -77,7 +77,7 @@ clean:
 # ---------------------------------------------------------------------------
 # Each task is a separate SymbiYosys run; a failed, timed-out or undecided
 # proof fails the target.
-FORMAL_TASKS := order fields retry rerun once stop
+FORMAL_TASKS := order fields retry third rerun once stop
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 

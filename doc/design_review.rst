@@ -43,9 +43,12 @@ The findings are listed below.
      - ``fault_last_tile`` (a fault in the last pass with writes
        outstanding) and ``retry_third_failure`` (three failures of the last
        pass with writes outstanding: FAULT, suspect, committed passes written
-       once). The sequencer checker bounds rewinds between commits. The
-       formal retry bound is not built yet. The write-once checker of every
-       top-level test covers the write side.
+       once). The sequencer checker bounds rewinds between commits.
+       ``make formal`` checks the retry bound (tasks retry and third) and the
+       write order (order, fields, rerun, once) at small sizes, and the
+       sequencer unit test stops jobs with committed passes waiting for the
+       write client. The write-once checker of every top-level test covers
+       the write side.
    * - DR-3
      - A double error in a staging word found while the pass's bursts are
        being sent. Earlier bursts are already in DRAM, so a retry writes those
@@ -178,8 +181,9 @@ The findings are listed below.
        when that pass commits.
      - Each ring record holds its own failure count and charged flag.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
-       pass, job completes); the formal retry bound and a sequencer unit
-       test are not built yet.
+       pass, job completes). The sequencer unit test runs two and three
+       failures of one pass and one failure in each of three passes, and
+       ``make formal`` checks the retry bound (tasks retry and third).
 
 2 Smaller corrections
 =====================

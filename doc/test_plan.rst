@@ -55,6 +55,17 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        V parity checks on forced flips in V (column
                                        0 included), partial sums and weights, the
                                        pass tag of every report
+dv/unit/seq                            Sequencer with stub neighbours: every V fill,
+                                       drain and write-out against the loop nest of
+                                       the unit specification; one failure in V fill,
+                                       accumulate and drain and a V double error,
+                                       each rerun from the commit point; two
+                                       failures of one pass retried and a third
+                                       stopping the job with no further attempt;
+                                       one failure in each of three passes; aborts,
+                                       SLVERR, DECERR and timeout with passes in
+                                       flight and with committed passes still
+                                       waiting for the write client
 =====================================  ===============================================
 
 2.3 Top-level tests
@@ -122,6 +133,64 @@ m08     sequencer    Pass tag of a bus-error log entry
 m15     scratchpads  Codeword pick of a weight double error
 m16     scratchpads  Held-write hit without its address compare
 ======  ===========  ======================================================
+
+2.5 Formal
+----------
+
+``make formal`` runs SymbiYosys on the sequencer, one run per task of
+``dv/formal/sk_seq.sby``, and fails when a run fails, times out or ends
+undecided. It is not part of CI yet. The harness ``dv/formal/sk_seq_formal.sv``
+leaves every neighbour free, constrained only by these rules of the unit
+specification, written as assumptions:
+
+* Fills, V fills, drains and write-outs are taken one at a time and answered
+  once, in order. No fill is taken or answered during a stop, and a timeout
+  abandons every client.
+* Transform reports come only during a V fill, output-unit reports only
+  during a drain and before its done, and cluster reports only while items
+  are in flight, naming a pass between the commit point and the walk.
+* ``cl_pass_done`` follows the item tagged last by a fixed latency of 1 to
+  24 cycles.
+* The DMA is idle only with nothing outstanding, and bus errors and timeouts
+  come only with a transaction outstanding.
+
+The descriptor is held to small checked layers: 3x3 with pad 0 or 1, H and W
+up to 18, C up to 16 (CB up to 2) and K up to 72 (KB up to 9, so two
+k-groups). Where a property does not depend on the loop order, the pass walk,
+the fill commands and the error-log queue are cut to free values, which only
+widens the behaviour checked. Each property is also written as concurrent SVA
+beside its proof form in ``rtl/chk/sk_seq_order_chk.sv``, which is bound to
+``sk_seq`` in every Verilator build.
+
+The tasks and their results are listed below.
+
+=========  ============================================  ==========================
+Task       Property                                      Form and result
+=========  ============================================  ==========================
+order      A write-out only of a committed pass; at      RESULT_ORDER
+           most two committed passes wait; no commit
+           of a drain with an output-unit report or
+           after a stop
+fields     Write-outs in commit order, each with the     RESULT_FIELDS
+           fields of its own drain
+rerun      Every V fill and drain is of a pass between   RESULT_RERUN
+           the commit point and the walk, so no
+           committed or written pass runs again
+once       No (tile, kb) pushed by the walk or sent to   RESULT_ONCE
+           write-out twice in a job; region offsets
+           never overlap the region origin
+retry      The failure count at the commit point stays   RESULT_RETRY
+           within two while the job runs
+third      A failure charged to a pass with two stops    RESULT_THIRD
+           the job in the next cycle
+stop       A stop reaches the idle state within 96       RESULT_STOP
+           cycles in which no neighbour owes an answer
+=========  ============================================  ==========================
+
+A bounded run starts from reset, so it cannot reach a third failure of one
+pass: every recovery waits 64 cycles without an item before its rewind. The
+third-failure path is covered by the ``third`` proof, by the unit test and by
+the SVA form in every top-level retry test.
 
 3 Planned tests
 ===============

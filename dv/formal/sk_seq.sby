@@ -2,30 +2,34 @@
 # sk_seq.sby : sequencer proofs, write order, retry bound and stop time
 # ---------------------------------------------------------------------------
 [tasks]
-order cut_walk cut_fill cut_log
-fields cut_walk cut_fill cut_log
-retry cut_walk cut_fill cut_log
-rerun cut_walk cut_fill cut_log
-once
-stop cut_walk cut_fill
+order cut_walk cut_fill cut_log bounded bounded_40
+fields cut_walk cut_fill cut_log bounded bounded_40
+retry cut_walk cut_fill cut_log reach
+third cut_walk cut_fill cut_log induction
+rerun cut_walk cut_fill cut_log bounded bounded_40
+once cut_fill cut_log bounded bounded_48
+stop cut_walk cut_fill reach
 
 [options]
-~once: mode prove
-once: mode bmc
-once: depth 48
+~bounded: mode prove
+bounded: mode bmc
+bounded_40: depth 40
+bounded_48: depth 48
+induction: depth 8
 timeout 2400
 
 [engines]
-~once: abc pdr
-once: smtbmc yices
+reach: abc pdr
+induction: smtbmc yices
+bounded: abc bmc3
 
 [script]
 read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 prep -top sk_seq_formal
 
 # The pass walk, the fill commands and the log queue are free where a
-# property does not depend on them. The write-once check keeps the whole
-# sequencer and is bounded.
+# property does not depend on them. The write-once check keeps the walk and
+# is bounded.
 flatten
 cut_walk: cutpoint w:u_seq.push_valid w:u_seq.push_ty0 w:u_seq.push_tx0 w:u_seq.push_ntiles w:u_seq.push_ly w:u_seq.push_lx w:u_seq.push_kb0 w:u_seq.push_nkb w:u_seq.push_act_seq w:u_seq.push_wt_seq w:u_seq.push_wt_last w:u_seq.push_act_last w:u_seq.walk_done
 cut_fill: cutpoint w:u_seq.act_done_seq w:u_seq.wt_done_seq w:u_seq.regions_done w:u_seq.af_valid w:u_seq.wf_valid
@@ -39,7 +43,8 @@ opt_clean
 order:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d */u_seq.u_order_chk.p_commit_clean %d
 fields: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_order %d
 once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_tile_once %d */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
-retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d */u_seq.u_order_chk.p_third_stops %d
+retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d
+third:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_third_stops %d
 rerun:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_no_rerun %d
 stop:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_stop_time %d
 

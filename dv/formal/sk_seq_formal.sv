@@ -402,7 +402,7 @@ module sk_seq_formal (
   // cl_latency cycles, and lane reports come while items are in flight.
   // cl_latency starts free and holds
   logic [4:0] cl_latency;
-  logic [CL_LAT_MAX:1] last_pipe;
+  logic [CL_LAT_MAX-1:0] last_pipe;
   logic [5:0] cl_age;
 
   always_ff @(posedge clk) cl_latency <= cl_latency;
@@ -412,7 +412,7 @@ module sk_seq_formal (
       last_pipe <= '0;
       cl_age    <= 6'h3f;
     end else begin
-      last_pipe <= {last_pipe[CL_LAT_MAX-1:1], cl_in_valid & cl_in_last};
+      last_pipe <= {last_pipe[CL_LAT_MAX-2:0], cl_in_valid & cl_in_last};
       if (cl_in_valid) cl_age <= 6'd0;
       else if (cl_age != 6'h3f) cl_age <= cl_age + 1'b1;
     end
@@ -429,7 +429,7 @@ module sk_seq_formal (
     assume (~cl_err_valid | (err_pass_off[3:0] < ring_ahead[3:0]) | (ring_ahead == 5'd16));
     assume (~sp_err_valid | (sp_err_src != SK_SRC_ACC_RAM) | (acc_pass_off[3:0] < ring_ahead[3:0]) |
             (ring_ahead == 5'd16));
-    assume (cl_pass_done == last_pipe[cl_latency]);
+    assume (cl_pass_done == last_pipe[cl_latency-5'd1]);
     assume (~cl_err_valid | (cl_age <= 6'(CL_LAT_MAX + CL_ERR_LAG)));
   end
 

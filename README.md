@@ -75,6 +75,8 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test
 
+`make formal` also needs SymbiYosys with yices and yosys-abc.
+
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense build |
@@ -82,6 +84,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `test` | Reference model against onnxruntime, unit tests, top-level tests |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
+| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; `doc/test_plan.rst`, section 2.5) |
 
 ## Documents
 
