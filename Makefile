@@ -36,7 +36,7 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               stride_limits vfill_ready_hold \
               fault_campaign
 
-.PHONY: all lint elab test test-unit test-model test-top clean
+.PHONY: all lint elab test test-unit test-model test-top formal clean
 
 all: lint elab test
 
@@ -75,6 +75,19 @@ test-top: $(TB_BIN)
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# Formal: sequencer proofs (outside CI)
+# ---------------------------------------------------------------------------
+# Each task is a separate SymbiYosys run; a failed, timed-out or undecided
+# proof fails the target.
+FORMAL_TASKS := order fields retry third rerun once stop
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/sk_seq_$* dv/formal/sk_seq.sby $*
 
 # ---------------------------------------------------------------------------
 # Mutants (outside CI)

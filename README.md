@@ -79,6 +79,8 @@ installs the Python packages, checks the tools and runs the test command:
 
 `make mutants` uses ccache for its testbench rebuilds when it is installed.
 
+`make formal` also needs SymbiYosys with yices and yosys-abc.
+
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense build |
@@ -87,6 +89,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants-ci` | The mutant rows whose test is a unit testbench or an eqy proof, with their tally |
 | `mutants` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI, because each top-level row rebuilds the testbench) |
+| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; `doc/test_plan.rst`, section 2.6) |
 
 ## Documents
 
