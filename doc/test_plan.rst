@@ -167,24 +167,25 @@ The tasks and their results are listed below.
 =========  ============================================  ==========================
 Task       Property                                      Form and result
 =========  ============================================  ==========================
-order      A write-out only of a committed pass; at      RESULT_ORDER
+order      A write-out only of a committed pass; at      Bounded, depth 40: passes
            most two committed passes wait; no commit
            of a drain with an output-unit report or
            after a stop
-fields     Write-outs in commit order, each with the     RESULT_FIELDS
-           fields of its own drain
-rerun      Every V fill and drain is of a pass between   RESULT_RERUN
+fields     Write-outs in commit order, each with the     Bounded, depth 48: fails
+           fields of its own drain                       at depth 44, passes at 40
+                                                         (known issue)
+rerun      Every V fill and drain is of a pass between   Bounded, depth 40: passes
            the commit point and the walk, so no
            committed or written pass runs again
-once       No (tile, kb) pushed by the walk or sent to   RESULT_ONCE
-           write-out twice in a job; region offsets
-           never overlap the region origin
-retry      The failure count at the commit point stays   RESULT_RETRY
-           within two while the job runs
-third      A failure charged to a pass with two stops    RESULT_THIRD
-           the job in the next cycle
-stop       A stop reaches the idle state within 96       RESULT_STOP
-           cycles in which no neighbour owes an answer
+once       No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
+           write-out twice in a job; region offsets      kept: not run to the end
+           never overlap the region origin               (known issue)
+retry      The failure count at the commit point stays   abc pdr, unbounded:
+           within two while the job runs                 undecided (known issue)
+third      A failure charged to a pass that already has  k-induction, depth 8:
+           two stops the job in the next cycle           proved
+stop       A stop reaches the idle state within 96       abc pdr, unbounded:
+           cycles in which no neighbour owes an answer   undecided (known issue)
 =========  ============================================  ==========================
 
 A bounded run starts from reset, so it cannot reach a third failure of one

@@ -3,7 +3,7 @@
 # ---------------------------------------------------------------------------
 [tasks]
 order cut_walk cut_fill cut_log bounded bounded_40
-fields cut_walk cut_fill cut_log bounded bounded_40
+fields cut_walk cut_fill cut_log bounded bounded_48
 retry cut_walk cut_fill cut_log reach
 third cut_walk cut_fill cut_log induction
 rerun cut_walk cut_fill cut_log bounded bounded_40

@@ -118,16 +118,16 @@ module sk_seq_formal (
   // =========================================================================
   // Sequencer
   // =========================================================================
-  wire                   job_ready;
-  wire                   done_valid;
-  wire                   af_valid;
-  wire                   wf_valid;
-  wire                   wo_valid;
-  wire                   dma_stop;
-  wire                   vf_valid;
-  wire                   dr_valid;
-  wire                   cl_in_valid;
-  wire                   cl_in_last;
+  wire job_ready;
+  wire done_valid;
+  wire af_valid;
+  wire wf_valid;
+  wire wo_valid;
+  wire dma_stop;
+  wire vf_valid;
+  wire dr_valid;
+  wire cl_in_valid;
+  wire cl_in_last;
 
   sk_seq u_seq (
       .clk               (clk),
@@ -275,13 +275,13 @@ module sk_seq_formal (
   // =========================================================================
   // Descriptor of a small checked layer
   // =========================================================================
-  wire [          1:0] desc_op = job_desc[SK_DF_OP+:2];
-  wire [          1:0] desc_wfmt = job_desc[SK_DF_WFMT+:2];
-  wire [ SK_DIM_W-1:0] desc_h = job_desc[SK_DF_H+:SK_DIM_W];
-  wire [ SK_DIM_W-1:0] desc_w = job_desc[SK_DF_W+:SK_DIM_W];
-  wire [  SK_CH_W-1:0] desc_c = job_desc[SK_DF_C+:SK_CH_W];
-  wire [   SK_K_W-1:0] desc_k = job_desc[SK_DF_K+:SK_K_W];
-  wire [ SK_DIM_W-1:0] desc_min = (desc_op == SK_OP_CONV3_PAD0) ? SK_DIM_W'(3) : SK_DIM_W'(1);
+  wire [1:0] desc_op = job_desc[SK_DF_OP+:2];
+  wire [1:0] desc_wfmt = job_desc[SK_DF_WFMT+:2];
+  wire [SK_DIM_W-1:0] desc_h = job_desc[SK_DF_H+:SK_DIM_W];
+  wire [SK_DIM_W-1:0] desc_w = job_desc[SK_DF_W+:SK_DIM_W];
+  wire [SK_CH_W-1:0] desc_c = job_desc[SK_DF_C+:SK_CH_W];
+  wire [SK_K_W-1:0] desc_k = job_desc[SK_DF_K+:SK_K_W];
+  wire [SK_DIM_W-1:0] desc_min = (desc_op == SK_OP_CONV3_PAD0) ? SK_DIM_W'(3) : SK_DIM_W'(1);
 
   wire desc_ok = ((desc_op == SK_OP_CONV3_PAD0) | (desc_op == SK_OP_CONV3_PAD1)) &
       (desc_wfmt == SK_WFMT_DENSE) & (desc_h >= desc_min) & (desc_h <= SK_DIM_W'(H_MAX)) &
@@ -371,8 +371,8 @@ module sk_seq_formal (
   logic vf_owed;
   logic dr_owed;
 
-  wire vf_hs = vf_valid & vf_ready;
-  wire dr_hs = dr_valid & dr_ready;
+  wire  vf_hs = vf_valid & vf_ready;
+  wire  dr_hs = dr_valid & dr_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -19,8 +19,8 @@ module tb_seq;
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
-  logic clk;
-  logic rst;
+  logic   clk;
+  logic   rst;
   longint cycle;
 
   initial begin
@@ -30,86 +30,86 @@ module tb_seq;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic                  job_valid;
-  wire                   job_ready;
-  logic [ SK_DESC_W-1:0] job_desc;
-  logic                  job_abort;
-  wire                   done_valid;
-  wire  [           7:0] done_status;
-  wire  [ SK_ADDR_W-1:0] done_err_addr;
-  wire                   done_suspect_valid;
-  wire  [  SK_SRC_W-1:0] done_suspect_src;
-  wire                   log_valid;
-  wire  [ SK_TILE_W-1:0] log_tile_y;
-  wire  [ SK_TILE_W-1:0] log_tile_x;
-  wire  [  SK_SRC_W-1:0] log_src;
-  wire  [ SK_KIND_W-1:0] log_kind;
-  wire  [          31:0] log_syndrome;
-  wire                   af_valid;
-  logic                  af_ready;
-  logic                  af_done;
-  wire                   wf_valid;
-  logic                  wf_ready;
-  logic                  wf_done;
-  wire                   wo_valid;
-  logic                  wo_ready;
-  wire                   wo_stg_half;
-  wire  [           3:0] wo_ntiles;
-  wire  [   TILES_W-1:0] wo_tile_y;
-  wire  [   TILES_W-1:0] wo_tile_x;
-  wire  [   SK_KB_W-1:0] wo_kb0;
-  wire  [  SK_NKB_W-1:0] wo_nkb;
-  logic                  wo_read_done;
-  logic                  wo_retired;
-  wire                   dma_stop;
-  logic                  dma_idle;
-  logic                  bus_err_valid;
-  logic [           1:0] bus_err_resp;
-  logic [ SK_ADDR_W-1:0] bus_err_addr;
-  logic                  bus_timeout;
-  wire                   vf_valid;
-  logic                  vf_ready;
-  wire  [           3:0] vf_ntiles;
-  wire  [   TILES_W-1:0] vf_tile_y;
-  wire  [   TILES_W-1:0] vf_tile_x;
-  wire  [   SK_CB_W-1:0] vf_cb0;
-  wire  [           3:0] vf_ncb;
-  logic                  vf_done;
-  wire                   wt_rd_en;
-  wire                   cl_in_valid;
-  wire  [ SK_SLOT_W-1:0] cl_in_slot;
-  wire                   cl_in_last;
-  wire  [ SK_PASS_W-1:0] cl_in_pass;
-  logic [ SK_PASS_W-1:0] cl_acc_pass;
-  logic [ SK_SLOT_W-1:0] xf_act_slot;
-  logic [ SK_PASS_W-1:0] cl_err_pass;
-  logic                  cl_pass_done;
-  wire                   dr_valid;
-  logic                  dr_ready;
-  wire  [           3:0] dr_ntiles;
-  wire  [   SK_KB_W-1:0] dr_kb0;
-  wire  [  SK_NKB_W-1:0] dr_nkb;
-  wire  [  SK_CNT_W-1:0] dr_cnt_expect;
-  logic                  dr_done;
-  logic                  sp_err_valid;
-  logic [  SK_SRC_W-1:0] sp_err_src;
-  logic                  sp_err_half;
-  logic [          31:0] sp_err_addr;
-  logic                  xf_err_valid;
-  logic [  SK_SRC_W-1:0] xf_err_src;
-  logic [ SK_KIND_W-1:0] xf_err_kind;
-  logic [ SK_SLOT_W-1:0] xf_err_slot;
-  logic [          31:0] xf_err_syndrome;
-  logic                  cl_err_valid;
-  logic [  SK_SRC_W-1:0] cl_err_src;
-  logic [ SK_KIND_W-1:0] cl_err_kind;
-  logic [ SK_SLOT_W-1:0] cl_err_slot;
-  logic [          31:0] cl_err_syndrome;
-  logic                  out_err_valid;
-  logic [  SK_SRC_W-1:0] out_err_src;
-  logic [ SK_KIND_W-1:0] out_err_kind;
-  logic [ SK_SLOT_W-1:0] out_err_slot;
-  logic [          31:0] out_err_syndrome;
+  logic                 job_valid;
+  wire                  job_ready;
+  logic [SK_DESC_W-1:0] job_desc;
+  logic                 job_abort;
+  wire                  done_valid;
+  wire  [          7:0] done_status;
+  wire  [SK_ADDR_W-1:0] done_err_addr;
+  wire                  done_suspect_valid;
+  wire  [ SK_SRC_W-1:0] done_suspect_src;
+  wire                  log_valid;
+  wire  [SK_TILE_W-1:0] log_tile_y;
+  wire  [SK_TILE_W-1:0] log_tile_x;
+  wire  [ SK_SRC_W-1:0] log_src;
+  wire  [SK_KIND_W-1:0] log_kind;
+  wire  [         31:0] log_syndrome;
+  wire                  af_valid;
+  logic                 af_ready;
+  logic                 af_done;
+  wire                  wf_valid;
+  logic                 wf_ready;
+  logic                 wf_done;
+  wire                  wo_valid;
+  logic                 wo_ready;
+  wire                  wo_stg_half;
+  wire  [          3:0] wo_ntiles;
+  wire  [  TILES_W-1:0] wo_tile_y;
+  wire  [  TILES_W-1:0] wo_tile_x;
+  wire  [  SK_KB_W-1:0] wo_kb0;
+  wire  [ SK_NKB_W-1:0] wo_nkb;
+  logic                 wo_read_done;
+  logic                 wo_retired;
+  wire                  dma_stop;
+  logic                 dma_idle;
+  logic                 bus_err_valid;
+  logic [          1:0] bus_err_resp;
+  logic [SK_ADDR_W-1:0] bus_err_addr;
+  logic                 bus_timeout;
+  wire                  vf_valid;
+  logic                 vf_ready;
+  wire  [          3:0] vf_ntiles;
+  wire  [  TILES_W-1:0] vf_tile_y;
+  wire  [  TILES_W-1:0] vf_tile_x;
+  wire  [  SK_CB_W-1:0] vf_cb0;
+  wire  [          3:0] vf_ncb;
+  logic                 vf_done;
+  wire                  wt_rd_en;
+  wire                  cl_in_valid;
+  wire  [SK_SLOT_W-1:0] cl_in_slot;
+  wire                  cl_in_last;
+  wire  [SK_PASS_W-1:0] cl_in_pass;
+  logic [SK_PASS_W-1:0] cl_acc_pass;
+  logic [SK_SLOT_W-1:0] xf_act_slot;
+  logic [SK_PASS_W-1:0] cl_err_pass;
+  logic                 cl_pass_done;
+  wire                  dr_valid;
+  logic                 dr_ready;
+  wire  [          3:0] dr_ntiles;
+  wire  [  SK_KB_W-1:0] dr_kb0;
+  wire  [ SK_NKB_W-1:0] dr_nkb;
+  wire  [ SK_CNT_W-1:0] dr_cnt_expect;
+  logic                 dr_done;
+  logic                 sp_err_valid;
+  logic [ SK_SRC_W-1:0] sp_err_src;
+  logic                 sp_err_half;
+  logic [         31:0] sp_err_addr;
+  logic                 xf_err_valid;
+  logic [ SK_SRC_W-1:0] xf_err_src;
+  logic [SK_KIND_W-1:0] xf_err_kind;
+  logic [SK_SLOT_W-1:0] xf_err_slot;
+  logic [         31:0] xf_err_syndrome;
+  logic                 cl_err_valid;
+  logic [ SK_SRC_W-1:0] cl_err_src;
+  logic [SK_KIND_W-1:0] cl_err_kind;
+  logic [SK_SLOT_W-1:0] cl_err_slot;
+  logic [         31:0] cl_err_syndrome;
+  logic                 out_err_valid;
+  logic [ SK_SRC_W-1:0] out_err_src;
+  logic [SK_KIND_W-1:0] out_err_kind;
+  logic [SK_SLOT_W-1:0] out_err_slot;
+  logic [         31:0] out_err_syndrome;
 
   sk_seq dut (
       .clk               (clk),
@@ -481,9 +481,15 @@ module tb_seq;
       dr_ready <= 1'b0;
       dma_idle <= 1'b0;
     end else begin
-      af_ready <= !af_busy && !(af_valid && af_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
-      wf_ready <= !wf_busy && !(wf_valid && wf_ready) && !dma_stop && ($urandom_range(99) < ready_pct);
-      wo_ready <= !wo_busy && !(wo_valid && wo_ready) && !wo_hold && ($urandom_range(99) < ready_pct);
+      af_ready <= !af_busy && !(af_valid && af_ready) && !dma_stop && ($urandom_range(
+          99
+      ) < ready_pct);
+      wf_ready <= !wf_busy && !(wf_valid && wf_ready) && !dma_stop && ($urandom_range(
+          99
+      ) < ready_pct);
+      wo_ready <= !wo_busy && !(wo_valid && wo_ready) && !wo_hold && ($urandom_range(
+          99
+      ) < ready_pct);
       vf_ready <= !vf_busy && !(vf_valid && vf_ready) && ($urandom_range(99) < ready_pct);
       dr_ready <= !dr_busy && !(dr_valid && dr_ready) && ($urandom_range(99) < ready_pct);
       dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
@@ -623,8 +629,8 @@ module tb_seq;
         logs.delete();
       end else if (job_on) begin
         if (stop_now && !stopped) begin
-          stopped         <= 1'b1;
-          cause_cycle     <= cycle;
+          stopped <= 1'b1;
+          cause_cycle <= cycle;
           commits_at_stop <= commit_count + ((dr_done && !stopped && !stop_now &&
                                              !fail_mark[dr_cur]) ? 1 : 0);
         end
@@ -637,25 +643,28 @@ module tb_seq;
         // The rewind waits until the cluster has had no item for 64 cycles
         if (cl_in_valid) last_item_cycle <= cycle;
         if (fail_pending && cycle > fail_cycle + 2) begin
-          watch(!raised || cycle >= last_item_cycle + 64,
-                $sformatf("command raised %0d cycles after the last item of a recovery",
-                          cycle - last_item_cycle));
+          watch(
+              !raised || cycle >= last_item_cycle + 64, $sformatf(
+              "command raised %0d cycles after the last item of a recovery", cycle - last_item_cycle
+              ));
         end
 
         if (vf_valid && vf_ready) begin
           int i = -1;
-          if (fail_pending && commit_count < passes.size() &&
-              tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[commit_count])) begin
+          if (fail_pending && commit_count < passes.size() && tiles_match(
+                  vf_ntiles, vf_tile_y, vf_tile_x, passes[commit_count]
+              )) begin
             i = commit_count;
             dr_next <= commit_count;
             fail_pending = 1'b0;
-          end else if (vf_next < passes.size() &&
-                       tiles_match(vf_ntiles, vf_tile_y, vf_tile_x, passes[vf_next])) begin
+          end else if (vf_next < passes.size() && tiles_match(
+                  vf_ntiles, vf_tile_y, vf_tile_x, passes[vf_next]
+              )) begin
             i = vf_next;
           end
-          check(i >= 0 && vf_cb0 == 0 && vf_ncb == layer_cb,
-                $sformatf("V fill of pass %0d (next %0d, commit point %0d) fields", i, vf_next,
-                          commit_count));
+          check(i >= 0 && vf_cb0 == 0 && vf_ncb == layer_cb, $sformatf(
+                "V fill of pass %0d (next %0d, commit point %0d) fields", i, vf_next, commit_count
+                ));
           if (i >= 0) begin
             vf_cur  <= i;
             vf_next <= i + 1;
@@ -666,9 +675,10 @@ module tb_seq;
 
         if (dr_valid && dr_ready) begin
           if (dr_next < passes.size()) begin
-            check(dr_ntiles == passes[dr_next].ntiles && dr_kb0 == passes[dr_next].kb0 &&
+            check(
+                dr_ntiles == passes[dr_next].ntiles && dr_kb0 == passes[dr_next].kb0 &&
                       dr_nkb == passes[dr_next].nkb && dr_cnt_expect == layer_cb,
-                  $sformatf("drain of pass %0d fields", dr_next));
+                $sformatf("drain of pass %0d fields", dr_next));
           end else begin
             check(0, $sformatf("drain %0d beyond the last pass", dr_next));
           end
@@ -677,17 +687,18 @@ module tb_seq;
         end
 
         if (dr_done && !stopped && !stop_now && !fail_mark[dr_cur]) begin
-          check(dr_cur == commit_count, $sformatf("pass %0d commits before pass %0d", dr_cur,
-                                                  commit_count));
+          check(dr_cur == commit_count, $sformatf(
+                "pass %0d commits before pass %0d", dr_cur, commit_count));
           commit_count <= commit_count + 1;
         end
 
         if (wo_valid && wo_ready) begin
-          check(wo_count < commit_count, $sformatf("write-out %0d of an uncommitted pass", wo_count));
+          check(wo_count < commit_count, $sformatf("write-out %0d of an uncommitted pass", wo_count
+                ));
           if (wo_count < passes.size()) begin
-            check(tiles_match(wo_ntiles, wo_tile_y, wo_tile_x, passes[wo_count]) &&
-                      wo_kb0 == passes[wo_count].kb0 && wo_nkb == passes[wo_count].nkb,
-                  $sformatf("write-out %0d fields", wo_count));
+            check(tiles_match(wo_ntiles, wo_tile_y, wo_tile_x, passes[wo_count]
+                  ) && wo_kb0 == passes[wo_count].kb0 && wo_nkb == passes[wo_count].nkb, $sformatf(
+                  "write-out %0d fields", wo_count));
           end
           wo_count <= wo_count + 1;
         end
@@ -716,35 +727,35 @@ module tb_seq;
   // Stimulus helpers
   // ===========================================================================
   task automatic clear_inputs();
-    job_valid     <= 1'b0;
-    job_desc      <= '0;
-    job_abort     <= 1'b0;
-    bus_err_valid <= 1'b0;
-    bus_err_resp  <= 2'b00;
-    bus_err_addr  <= '0;
-    bus_timeout   <= 1'b0;
-    sp_err_valid  <= 1'b0;
-    sp_err_src    <= '0;
-    sp_err_half   <= 1'b0;
-    sp_err_addr   <= '0;
-    xf_err_valid  <= 1'b0;
-    xf_err_src    <= '0;
-    xf_err_kind   <= '0;
-    xf_err_slot   <= '0;
-    xf_err_syndrome <= '0;
-    cl_err_valid  <= 1'b0;
-    cl_err_src    <= '0;
-    cl_err_kind   <= '0;
-    cl_err_slot   <= '0;
-    cl_err_syndrome <= '0;
-    out_err_valid <= 1'b0;
-    out_err_src   <= '0;
-    out_err_kind  <= '0;
-    out_err_slot  <= '0;
+    job_valid        <= 1'b0;
+    job_desc         <= '0;
+    job_abort        <= 1'b0;
+    bus_err_valid    <= 1'b0;
+    bus_err_resp     <= 2'b00;
+    bus_err_addr     <= '0;
+    bus_timeout      <= 1'b0;
+    sp_err_valid     <= 1'b0;
+    sp_err_src       <= '0;
+    sp_err_half      <= 1'b0;
+    sp_err_addr      <= '0;
+    xf_err_valid     <= 1'b0;
+    xf_err_src       <= '0;
+    xf_err_kind      <= '0;
+    xf_err_slot      <= '0;
+    xf_err_syndrome  <= '0;
+    cl_err_valid     <= 1'b0;
+    cl_err_src       <= '0;
+    cl_err_kind      <= '0;
+    cl_err_slot      <= '0;
+    cl_err_syndrome  <= '0;
+    out_err_valid    <= 1'b0;
+    out_err_src      <= '0;
+    out_err_kind     <= '0;
+    out_err_slot     <= '0;
     out_err_syndrome <= '0;
-    cl_acc_pass   <= '0;
-    xf_act_slot   <= '0;
-    cl_err_pass   <= '0;
+    cl_acc_pass      <= '0;
+    xf_act_slot      <= '0;
+    cl_err_pass      <= '0;
   endtask
 
   task automatic start_job(int h, int w, int pad, int c, int k);
@@ -795,20 +806,26 @@ module tb_seq;
     check(ok, {name, ": job ended"});
     if (!ok) return;
     check(last_status == SK_RES_OK, $sformatf("%s: status %0h", name, last_status));
-    check(commit_count == passes.size() && wo_count == passes.size() &&
-              retire_count == passes.size(),
-          $sformatf("%s: %0d passes, commits %0d, writes %0d, retired %0d", name, passes.size(),
-                    commit_count, wo_count, retire_count));
-    check(logs.size() == failures, $sformatf("%s: %0d log entries for %0d failures", name,
-                                             logs.size(), failures));
+    check(
+        commit_count == passes.size() && wo_count == passes.size() && retire_count == passes.size(),
+        $sformatf(
+        "%s: %0d passes, commits %0d, writes %0d, retired %0d",
+        name,
+        passes.size(),
+        commit_count,
+        wo_count,
+        retire_count
+        ));
+    check(logs.size() == failures, $sformatf(
+          "%s: %0d log entries for %0d failures", name, logs.size(), failures));
     $display("%s: %0d passes written, %0d failures recovered", name, passes.size(), failures);
   endtask
 
   task automatic run_clean(string name, int h, int w, int pad, int c, int k);
     start_job(h, w, pad, c, k);
     check_ok(name, 0);
-    foreach (vf_fills[i]) check(vf_fills[i] == 1, $sformatf("%s: pass %0d filled %0d times", name,
-                                                             i, vf_fills[i]));
+    foreach (vf_fills[i])
+      check(vf_fills[i] == 1, $sformatf("%s: pass %0d filled %0d times", name, i, vf_fills[i]));
   endtask
 
   // After a stop: committed passes written and retired, nothing else written,
@@ -822,15 +839,20 @@ module tb_seq;
     if (!ok) return;
     t0 = cycle;
     check(stopped, {name, ": stop cause seen"});
-    check(last_status == status, $sformatf("%s: status %0h, expected %0h", name, last_status, status));
+    check(last_status == status, $sformatf("%s: status %0h, expected %0h", name, last_status, status
+          ));
     check(last_suspect_valid == suspect && (!suspect || last_suspect_src == src[SK_SRC_W-1:0]),
           $sformatf("%s: suspect %0b %0d", name, last_suspect_valid, last_suspect_src));
     check(last_err_addr == err_addr, $sformatf("%s: error address %0h", name, last_err_addr));
-    check(wo_count == commits_at_stop && retire_count == wo_count,
-          $sformatf("%s: committed %0d at the stop, written %0d, retired %0d", name,
-                    commits_at_stop, wo_count, retire_count));
-    check(t0 - cause_cycle <= STOP_LIMIT, $sformatf("%s: stop took %0d cycles", name,
-                                                    t0 - cause_cycle));
+    check(wo_count == commits_at_stop && retire_count == wo_count, $sformatf(
+          "%s: committed %0d at the stop, written %0d, retired %0d",
+          name,
+          commits_at_stop,
+          wo_count,
+          retire_count
+          ));
+    check(t0 - cause_cycle <= STOP_LIMIT, $sformatf(
+          "%s: stop took %0d cycles", name, t0 - cause_cycle));
     $display("%s: stopped after %0d of %0d passes committed, %0d cycles", name, commits_at_stop,
              passes.size(), t0 - cause_cycle);
   endtask
@@ -841,11 +863,23 @@ module tb_seq;
     int tx = (pass_idx < 0) ? 0 : passes[pass_idx].tx[slot];
     check(logs.size() > entry, {name, ": logged"});
     if (logs.size() <= entry) return;
-    check(logs[entry].ty == ty && logs[entry].tx == tx && logs[entry].src == src &&
+    check(
+        logs[entry].ty == ty && logs[entry].tx == tx && logs[entry].src == src &&
               logs[entry].kind == kind && logs[entry].syndrome == syndrome,
-          $sformatf("%s: log tile (%0d, %0d) src %0d kind %0d syndrome %0h, expected (%0d, %0d) %0d %0d %0h",
-                    name, logs[entry].ty, logs[entry].tx, logs[entry].src, logs[entry].kind,
-                    logs[entry].syndrome, ty, tx, src, kind, syndrome));
+        $sformatf(
+        "%s: log tile (%0d, %0d) src %0d kind %0d syndrome %0h, expected (%0d, %0d) %0d %0d %0h",
+        name,
+        logs[entry].ty,
+        logs[entry].tx,
+        logs[entry].src,
+        logs[entry].kind,
+        logs[entry].syndrome,
+        ty,
+        tx,
+        src,
+        kind,
+        syndrome
+        ));
   endtask
 
   // Waits for a condition of the case, which must come before the job ends
@@ -883,8 +917,8 @@ module tb_seq;
   // item, carrying the item's pass
   task automatic fail_accumulate(int p, int slot, int array);
     logic [SK_PASS_W-1:0] ring_index;
-    `WAIT_FOR(cl_in_valid && pass_of(cl_in_pass) == p && cl_in_slot == slot && !cl_in_last &&
-              fail_mark[p] == 1'b0)
+    `WAIT_FOR(cl_in_valid && pass_of(cl_in_pass
+                  ) == p && cl_in_slot == slot && !cl_in_last && fail_mark[p] == 1'b0)
     ring_index = cl_in_pass;
     repeat (CL_ERR_LAT) @(negedge clk);
     mark_fail(p);
@@ -915,8 +949,9 @@ module tb_seq;
   // V RAM double error on the read of slot s of pass p, seen at the cluster
   // input with its data
   task automatic fail_v_ram(int p, int slot, bit in_drain);
-    `WAIT_FOR(cl_in_valid && pass_of(cl_in_pass) == p && cl_in_slot == slot && !cl_in_last &&
-              fail_mark[p] == 1'b0 && (dr_busy == in_drain))
+    `WAIT_FOR(
+        cl_in_valid && pass_of(cl_in_pass
+            ) == p && cl_in_slot == slot && !cl_in_last && fail_mark[p] == 1'b0 && (dr_busy == in_drain))
     mark_fail(p);
     sp_err_valid <= 1'b1;
     sp_err_src   <= SK_SRC_V_RAM;
@@ -946,8 +981,8 @@ module tb_seq;
       default:
       check_log({"recover_", stage}, 0, 2, 5, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'd5});
     endcase
-    check(vf_fills[stage == "v_ram" ? 0 : (stage == "accumulate" || stage == "drain") ? 1 : 2] >= 2,
-          {"recover_", stage, ": the failing pass ran again"});
+    check(vf_fills[stage=="v_ram"?0 : (stage=="accumulate"||stage=="drain")?1 : 2] >= 2, {
+          "recover_", stage, ": the failing pass ran again"});
   endtask
 
   // Two failures of one pass are retried; the third stops the job, logs its
@@ -968,14 +1003,14 @@ module tb_seq;
     fills = vf_fills[p];
     if (count > RETRIES) begin
       check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
-      check(vf_fills[p] == fills && fills == RETRIES + 1,
-            $sformatf("%s: pass %0d filled %0d times", name, p, vf_fills[p]));
-      check(wo_count <= p, $sformatf("%s: %0d passes written, the failing pass is %0d", name,
-                                     wo_count, p));
+      check(vf_fills[p] == fills && fills == RETRIES + 1, $sformatf(
+            "%s: pass %0d filled %0d times", name, p, vf_fills[p]));
+      check(wo_count <= p, $sformatf(
+            "%s: %0d passes written, the failing pass is %0d", name, wo_count, p));
     end else begin
       check_ok(name, count);
-      check(vf_fills[p] == count + 1, $sformatf("%s: pass %0d filled %0d times", name, p,
-                                                vf_fills[p]));
+      check(vf_fills[p] == count + 1, $sformatf(
+            "%s: pass %0d filled %0d times", name, p, vf_fills[p]));
     end
     expect_fault_stop = 1'b0;
   endtask
@@ -1094,10 +1129,10 @@ module tb_seq;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cycle        = 0;
-    ready_pct    = 70;
-    read_lat_max = 60;
-    wo_hold      = 1'b0;
+    cycle             = 0;
+    ready_pct         = 70;
+    read_lat_max      = 60;
+    wo_hold           = 1'b0;
     expect_fault_stop = 1'b0;
     clear_inputs();
     rst = 1'b1;
