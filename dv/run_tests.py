@@ -8,6 +8,7 @@ A run passes when the simulator exits 0 and prints the testbench's PASS line.
 Runs named in dv/known_issues.txt are reported but do not fail the tally.
 """
 import argparse
+import concurrent.futures
 import pathlib
 import subprocess
 import sys
@@ -33,6 +34,16 @@ SEEDS = {
     "no_hang": [("tuff", 103), ("shale", 107)],
     "fault_last_tile": [("obsidian", 71), ("pumice", 73)],
     "ram_double_errors": [("schist", 79), ("dolomite", 83)],
+    "deep_channels": [("wren", 211)],
+    "region_bounds": [("heron", 223)],
+    "deep_extremes": [("osprey", 227), ("plover", 229)],
+    "dim_limits": [("swift", 233)],
+    "thin_layers": [("tern", 239), ("avocet", 241)],
+    "wide_random": [("curlew", 251), ("dunlin", 257), ("egret", 263), ("godwit", 269),
+                    ("lapwing", 271), ("merlin", 277)],
+    "rate_c256": [("puffin", 281)],
+    "rate_c512": [("shrike", 283)],
+    "rate_c2048": [("siskin", 293)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -55,6 +66,7 @@ def main():
     parser.add_argument("--bin", required=True)
     parser.add_argument("--log-dir", required=True)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -63,31 +75,41 @@ def main():
     known = known_issues()
     passed = failed = known_failed = 0
 
+    runs = []
     for test in args.tests:
         if test not in SEEDS:
             print(f"FAIL {test}: no seed list")
             failed += 1
             continue
-        for seed_name, seed in SEEDS[test]:
+        runs += [(test, seed_name, seed) for seed_name, seed in SEEDS[test]]
+
+    def simulate(test, seed_name, seed):
+        start = time.time()
+        cmd = [args.bin, f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
+               "+verilator+error+limit+1000", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"]
+        try:
+            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  timeout=args.timeout, text=True)
+            out, code = proc.stdout, proc.returncode
+        except subprocess.TimeoutExpired as exc:
+            out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
+        return out, code, time.time() - start
+
+    # Runs go in parallel and report in the order given
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(simulate, *run) for run in runs]
+        for (test, seed_name, _), future in zip(runs, futures):
+            out, code, elapsed = future.result()
             run = f"{test}.{seed_name}"
             log = log_dir / f"{run}.log"
-            start = time.time()
-            cmd = [args.bin, f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
-                   "+verilator+error+limit+1000", "+verilator+rand+reset+2",
-                   f"+verilator+seed+{seed}"]
-            try:
-                proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                      timeout=args.timeout, text=True)
-                out, code = proc.stdout, proc.returncode
-            except subprocess.TimeoutExpired as exc:
-                out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
             log.write_text(out)
             ok = code == 0 and f"PASS {test}" in out
             for line in out.splitlines():
                 if line.startswith("RESULT") or line.startswith("MEASURE"):
                     print(f"  {run}: {line}")
             verdict = "PASS" if ok else "FAIL"
-            print(f"{verdict} {run} ({time.time() - start:.0f} s, log {log})")
+            print(f"{verdict} {run} ({elapsed:.0f} s, log {log})", flush=True)
             if ok:
                 passed += 1
             elif run in known or test in known:

@@ -30,6 +30,11 @@ class sk_layer;
   int unsigned            wfmt;
   longint unsigned        max_work           = 2_000_000;
 
+  // Whole-space draws replace the size classes when wide is set, and
+  // max_cycles then caps the estimated job length instead of max_work
+  bit                     wide;
+  longint unsigned        max_cycles         = 60_000;
+
   // derived geometry
   int unsigned            ho;
   int unsigned            wo;
@@ -105,7 +110,7 @@ class sk_layer;
   function bit randomize_job();
     if (this.randomize() != 1) return 0;
     for (int attempt = 0; attempt < 1000; attempt++) begin
-      if (work() <= max_work) begin
+      if (fits()) begin
         build();
         return 1;
       end
@@ -116,6 +121,11 @@ class sk_layer;
 
   function longint unsigned work();
     return longint'(h) * w * c * k;
+  endfunction
+
+  function bit fits();
+    if (wide) return cycles_estimate() <= max_cycles;
+    return work() <= max_work;
   endfunction
 
   function void post_randomize();
@@ -131,6 +141,10 @@ class sk_layer;
 
   function void draw_sizes();
     int unsigned pixel_min = (op == 0) ? 3 : 1;
+    if (wide) begin
+      draw_wide();
+      return;
+    end
     h = draw((h_min > pixel_min) ? h_min : pixel_min, h_max, large_h, 20);
     w = draw((w_min > pixel_min) ? w_min : pixel_min, w_max, large_w, 20);
     c = draw(c_min, c_max, large_c, 80);
@@ -139,6 +153,164 @@ class sk_layer;
     in_row_slack = packed_in ? 0 : $urandom_range(0, 100);
     out_pix_slack = packed_out ? 0 : $urandom_range(0, 24);
     out_row_slack = packed_out ? 0 : $urandom_range(0, 100);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Whole-space draws
+  // -------------------------------------------------------------------------
+  // Each draw favours one dimension: deep C, large K, large H or W, or none.
+  // The favoured one is drawn from its large band, the others from small
+  // and middle bands, and H, W and K are redrawn until the job fits the
+  // cycle cap.
+  local static function int unsigned draw_band(int unsigned low, int unsigned high,
+                                               int unsigned small_top, int unsigned middle_top,
+                                               int unsigned small_pct, int unsigned middle_pct);
+    int unsigned pick = $urandom_range(0, 99);
+    int unsigned band_low;
+    int unsigned band_high;
+
+    if (pick < small_pct) begin
+      band_low  = low;
+      band_high = small_top;
+    end else if (pick < small_pct + middle_pct) begin
+      band_low  = small_top + 1;
+      band_high = middle_top;
+    end else begin
+      band_low  = middle_top + 1;
+      band_high = high;
+    end
+    if (band_low < low) band_low = low;
+    if (band_high > high) band_high = high;
+    if (band_low > band_high) return $urandom_range(low, high);
+    return $urandom_range(band_low, band_high);
+  endfunction
+
+  function void draw_wide();
+    int unsigned pixel_min = (op == 0) ? 3 : 1;
+    int unsigned low_h = (h_min > pixel_min) ? h_min : pixel_min;
+    int unsigned low_w = (w_min > pixel_min) ? w_min : pixel_min;
+    int unsigned focus = $urandom_range(0, 99);
+    bit          deep = focus < 30;
+    bit          many_outputs = focus >= 30 && focus < 45;
+    bit          large_pixels = focus >= 45 && focus < 65;
+    int unsigned c_top = (c_max < 512) ? c_max : 512;
+    int unsigned k_top = (k_max < 512) ? k_max : 512;
+    int unsigned h_top = (h_max < 64) ? h_max : 64;
+    int unsigned w_top = (w_max < 64) ? w_max : 64;
+
+    if (deep) c = draw_band(c_min, c_max, 512, 512, 0, 0);
+    else c = draw_band(c_min, c_top, 64, 512, 60, 40);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      if (many_outputs) k = draw_band(k_min, k_max, 512, 512, 0, 0);
+      else k = draw_band(k_min, k_top, 64, 512, 70, 30);
+      if (large_pixels) begin
+        h = draw_band(low_h, h_max, 16, 64, 20, 20);
+        w = draw_band(low_w, w_max, 16, 64, 20, 20);
+      end else begin
+        h = draw_band(low_h, h_top, 16, 64, 60, 40);
+        w = draw_band(low_w, w_top, 16, 64, 60, 40);
+      end
+      if (cycles_estimate() <= max_cycles && (!large_pixels || h > 64 || w > 64)) break;
+    end
+    in_pix_slack  = packed_in ? 0 : $urandom_range(0, 40);
+    in_row_slack  = packed_in ? 0 : $urandom_range(0, 100);
+    out_pix_slack = packed_out ? 0 : $urandom_range(0, 40);
+    out_row_slack = packed_out ? 0 : $urandom_range(0, 100);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Work decomposition, from the unit specification
+  // -------------------------------------------------------------------------
+  // Largest region shape, in tiles, whose patch fits a bank half of 1,024
+  // words: ceil(pixel rows / 4) x ceil(pixel columns / 4) x CB words
+  static function void region_shape(int unsigned cbs, output int unsigned columns,
+                                    output int unsigned rows);
+    int unsigned shapes[5][2] = '{'{8, 8}, '{8, 4}, '{4, 4}, '{4, 2}, '{2, 2}};
+    columns = 2;
+    rows    = 2;
+    foreach (shapes[i]) begin
+      int unsigned words = ((2 * shapes[i][1] + 5) / 4) * ((2 * shapes[i][0] + 5) / 4) * cbs;
+      if (words <= 1024) begin
+        columns = shapes[i][0];
+        rows    = shapes[i][1];
+        return;
+      end
+    end
+  endfunction
+
+  // Largest CB that a region shape takes
+  static function int unsigned region_cb_limit(int unsigned columns, int unsigned rows);
+    return 1024 / (((2 * rows + 5) / 4) * ((2 * columns + 5) / 4));
+  endfunction
+
+  static function int unsigned group_kbs(int unsigned cbs);
+    int unsigned kbs = 64 / cbs;
+    if (kbs < 1) return 1;
+    if (kbs > 8) return 8;
+    return kbs;
+  endfunction
+
+  // Sub-blocks of a layer: T = 4 in 2x2 regions and 8 otherwise, and only
+  // the last sub-block of a region can be partial
+  static function longint unsigned sub_block_count(int unsigned tiles_x, int unsigned tiles_y,
+                                                   int unsigned cbs);
+    int unsigned     columns;
+    int unsigned     rows;
+    int unsigned     slots;
+    longint unsigned full_x;
+    longint unsigned full_y;
+    longint unsigned rest_x;
+    longint unsigned rest_y;
+    longint unsigned count;
+
+    region_shape(cbs, columns, rows);
+    slots  = (columns == 2) ? 4 : 8;
+    full_x = tiles_x / columns;
+    full_y = tiles_y / rows;
+    rest_x = tiles_x % columns;
+    rest_y = tiles_y % rows;
+    count  = full_x * full_y * ((columns * rows + slots - 1) / slots);
+    count += full_y * ((rest_x * rows + slots - 1) / slots);
+    count += full_x * ((columns * rest_y + slots - 1) / slots);
+    count += (rest_x * rest_y + slots - 1) / slots;
+    return count;
+  endfunction
+
+  // Rough upper bound of a job's cycles, with the array work, the DMA beats
+  // and one write piece per pixel and k-group added rather than overlapped.
+  // Weights stream per pass above 64 cbs, per region with several k-groups
+  // and once otherwise. Each region reads its tiles' patches with a 2-pixel
+  // halo.
+  function longint unsigned cycles_estimate();
+    int unsigned     out_h = (op == 0) ? h - 2 : h;
+    int unsigned     out_w = (op == 0) ? w - 2 : w;
+    int unsigned     cbs = (c + 7) / 8;
+    int unsigned     kbs = (k + 7) / 8;
+    int unsigned     tiles_x = (out_w + 1) / 2;
+    int unsigned     tiles_y = (out_h + 1) / 2;
+    int unsigned     columns;
+    int unsigned     rows;
+    longint unsigned regions_x;
+    longint unsigned regions_y;
+    longint unsigned sub_blocks;
+    longint unsigned groups;
+    longint unsigned blocks = longint'(kbs) * cbs;
+    longint unsigned weight_beats;
+    longint unsigned input_beats;
+    longint unsigned pieces;
+
+    region_shape(cbs, columns, rows);
+    regions_x  = (tiles_x + columns - 1) / columns;
+    regions_y  = (tiles_y + rows - 1) / rows;
+    sub_blocks = sub_block_count(tiles_x, tiles_y, cbs);
+    groups     = (kbs + group_kbs(cbs) - 1) / group_kbs(cbs);
+    if (cbs > 64) weight_beats = sub_blocks * blocks * 18;
+    else if (groups == 1) weight_beats = blocks * 18;
+    else weight_beats = regions_x * regions_y * blocks * 18;
+    input_beats = (2 * tiles_y + 2 * regions_y) * (2 * tiles_x + 2 * regions_x) * ((cbs + 3) / 4);
+    pieces = longint'(out_h) * out_w * groups;
+    return sub_blocks * ((columns == 2) ? 4 : 8) * blocks + weight_beats + input_beats + 5 * pieces
+         + 50 * sub_blocks * groups + 1000;
   endfunction
 
   // -------------------------------------------------------------------------

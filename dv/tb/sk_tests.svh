@@ -29,6 +29,7 @@ class sk_tests;
         bit found;
         queue_tests(name, found);
         if (!found) fault_tests(name, found);
+        if (!found) sk_tests_layers::dispatch(this, name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
       end
     endcase
