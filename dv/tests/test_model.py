@@ -45,6 +45,13 @@ def case_data(name):
     if case.get("fill") == "extreme":
         x = rng.choice(np.array([-128, 127], dtype=np.int8), size=(h, w, c))
         g = rng.choice(np.array([-128, 127], dtype=np.int8), size=(k, c, taps, taps))
+    elif case.get("fill") == "lowest":
+        # Every input -128 against all -128 and all 127 filters: the largest
+        # accumulations of either sign
+        x = np.full((h, w, c), -128, dtype=np.int8)
+        g = np.empty((k, c, taps, taps), dtype=np.int8)
+        g[0::2] = -128
+        g[1::2] = 127
     else:
         x = rng.integers(-128, 128, size=(h, w, c), dtype=np.int8)
         g = rng.integers(-128, 128, size=(k, c, taps, taps), dtype=np.int8)
