@@ -30,7 +30,9 @@ The model tests are listed below (``make test-model``).
 Test                                   Checks
 =====================================  ===============================================
 test_model.py, ConvInteger             int32 accumulations against onnxruntime on the
-                                       layers in ``dv/tests/cases``
+                                       layers in ``dv/tests/cases``, among them C =
+                                       2,048 with every input -128, which reaches the
+                                       largest accumulation of either sign
 test_model.py, Winograd                Winograd accumulations equal direct ones
 test_model.py, requantization          7.2 against Python integers, extremes included
 =====================================  ===============================================
@@ -77,7 +79,34 @@ act_fill_rate                          Read beats in at least 90% of cycles whil
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job
+deep_channels                          C = 513, 520 and 2,048, pad 0 and 1, K not a
+                                       multiple of 8, one tile column and row past the
+                                       region shape, so edge regions and sub-blocks
+                                       are partial
+region_bounds                          C on both sides of every region-shape boundary
+                                       of the bank rule (320 and 321, 544 and 545, 904
+                                       and 905, 1,360 and 1,361), shaped as above
+deep_extremes                          C = 2,048 with every input -128 and filters of
+                                       all -128 or all 127, parameters centred on the
+                                       largest accumulations, so an error below 128
+                                       shows in the int8 output
+dim_limits                             W = 4,096 with H of 2 and 3, H = 4,096 with W
+                                       of 3 and 4, K = 4,096 with C of 1 and 3
+thin_layers                            H or W of 1 and 2 with pad 1 across region
+                                       shapes and up to C = 2,048, and C = 1
+wide_random                            Rings of 12 layers drawn over the whole space
+                                       (C to 2,048, K to 4,096, H and W to 300), each
+                                       favouring deep C, large K, large H or W, or
+                                       none, within a cycle estimate
+rate_c256, rate_c512, rate_c2048       Utilization of 28x28x256 to 256, 14x14x512 to
+                                       512 and 14x14x2,048 to 64, pad 1, memory
+                                       latency 40 cycles, printed as information
 =====================================  ===============================================
+
+Every job of the tests from deep_channels to rate_c2048 also checks that
+BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight block) pair
+takes the arrays for exactly one cycle. Backpressure is on in every one of them
+except the rate tests, whose memory never stalls, as in dense_target.
 
 2.4 Mutants
 -----------
