@@ -229,7 +229,7 @@ the cycle in which the job's status is set. ``BUSY_CYCLES`` counts the cycles
 of the same job in which the arrays take a valid (tile, weight block) pair. Both
 saturate and are cleared when the next job's descriptor fetch is accepted.
 JOB_COUNT wraps and CORR_COUNT saturates. SUSPECT keeps its value until reset. The multiplier
-utilization of a job is BUSY_CYCLES over JOB_CYCLES, and section 7.4 gives the
+utilization of a job is BUSY_CYCLES over JOB_CYCLES, and section 7.5 gives the
 busy cycle count of a dense 3x3 layer.
 
 The C header ``include/sk_regs.h`` holds these offsets and fields. The
@@ -507,7 +507,26 @@ Channel counts that are not a multiple of 8 are padded with zero channels on
 chip. Output tiles at the right and bottom edges can be partial. Their missing
 pixels are computed and never written.
 
-7.4 Busy cycles
+7.4 Accumulator range
+---------------------
+
+The transformed values are bounded by the int8 operands. Each entry of V = B^T
+d B is a sum of four pixels with signs, so abs(V) is at most 4 x 128 = 512. Each entry of U = (2G) g (2G)^T is a sum over the taps with a
+total weight of at most 3 x 3 = 9, so abs(U) is at most 9 x 128 = 1,152. One
+Winograd position accumulates C products of a V and a U, which for the
+largest C gives the bound below.
+
+``abs(M) <= 2,048 x 512 x 1,152 = 1,207,959,552 < 2^31``
+
+So the 32-bit accumulators of the data lanes never wrap for any layer within
+the limits. The checksum lane adds the eight data lanes and can reach eight
+times that bound, so it wraps, and its relation to the data lanes is checked
+modulo 2^32. Each output Y = A^T M A adds nine entries of M with weights 1 and
+-1, so abs(Y) is at most 9 x 1,207,959,552 = 10,871,635,968, which is below
+2^34 and fits the 36-bit output transform with its sign. The exact result is
+Y = 4 acc, and abs(acc) is at most 2,048 x 9 x 128 x 128 = 301,989,888.
+
+7.5 Busy cycles
 ---------------
 
 A dense 3x3 layer keeps the arrays busy for T x KB x CB cycles, with T the
@@ -519,6 +538,12 @@ ceil(C / 8), when no sub-block is partial. The 56 x 56 x 64 to 64 layer with pad
 ========================
 
 The layer limits are H and W from 1 to 4,096 (at least 3 for OP 0), C from 1
-to 2,048 and K from 1 to 4,096. This version runs dense 3x3 layers with C up to
-512. Descriptors for 1x1 layers and for 3x3 layers with C above 512 end with
-status UNSUPPORTED. The README lists these as known issues.
+to 2,048 and K from 1 to 4,096. This version runs dense 3x3 layers over all of
+these limits. Descriptors for 1x1 layers end with status UNSUPPORTED, and the
+README lists this as a known issue.
+
+A 3x3 layer with C above 512 streams its weights once per pass, so each
+weight byte serves fewer multiplies and the job is bound by the weight fetch
+(about 72 bytes per busy cycle against the bus's 32). Such a layer runs at
+well under the utilization of a shallower one. The README gives measured
+figures.

@@ -79,6 +79,12 @@ reset_mid                              Reset in mid-traffic on reads and on writ
                                        reset, then a full job
 =====================================  ===============================================
 
+``one_layer`` runs a single packed layer whose H, W, C, K, pad and memory
+latencies come from plusargs (``+H= +W= +C= +K= +PAD= +RLAT= +WLAT=``, and
+``+BP=1`` for backpressure). It checks the output against the model and
+prints the job and busy cycles. It is a measuring aid and is not part of
+``make test``.
+
 2.4 Mutants
 -----------
 

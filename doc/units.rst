@@ -64,7 +64,8 @@ A k-group is n_kb consecutive kbs whose weights are held in one weight half,
 with n_kb = max(1, min(8, floor(64 / CB))). It is looked up from CB (CB up to 8
 gives 8, 9 gives 7, 10 gives 6, 11 and 12 give 5, 13 to 16 give 4, 17 to 21 give
 3, 22 to 32 give 2, and above that 1). The last k-group of a layer can hold
-fewer kbs.
+fewer kbs. Above CB = 64 the 8 x CB weight rows of one kb do not fit a half,
+so the layer streams its weights (section 2.3).
 
 A sub-block is up to 8 tiles of one region. The region's tiles are visited in
 Z-Morton order (tile x bit 0 is the lowest index bit, then y bit 0, x bit 1, y
@@ -86,7 +87,36 @@ block. A block occupies the arrays for 8 cycles, one per slot. Slots beyond the
 sub-block's tile count are idle cycles. When the layer has one k-group its
 weights are loaded once per job.
 
-2.3 Activation bank mapping
+A deep layer (CB above 64) walks the same nest with one kb per k-group. Its
+region shape follows from CB like any other layer, so CB 65 to 68 gives 8X4
+regions, 69 to 113 gives 4X4, 114 to 170 gives 4X2 and 171 to 256 gives 2X2.
+A 2X2 region holds 4 tiles, so its passes keep slots 4 to 7 idle. Only the
+weight rows move differently. The k-group fill loads just the parameters,
+while the rows stream once per pass.
+
+2.3 Weight streaming
+--------------------
+
+A streamed layer fetches the weight rows of every pass in pieces of up to 64
+cbs of the pass's kb. Piece j of a pass holds cbs 64 j to min(CB, 64 j + 64) - 1,
+and cb is at rows 8 (cb mod 64) to 8 (cb mod 64) + 7 of its half. A layer with
+CB above 64 thus takes 2 to 4 pieces per pass. The pieces of all passes form
+one sequence in pass order, and piece n goes to weight half n mod 2. The fill
+of the next piece runs into the other half while the arrays work through the
+current one. The issue takes a piece only after its fill has ended and
+releases its half once the read of its last row has been presented. So the
+half is refilled while the other piece is read, with no wait for a commit.
+
+Each weight block of a piece (576 bytes) serves the 8 cycles of one block on
+the arrays, while the bus carries 32 bytes per cycle. A streamed pass is
+therefore bound by the weight fetch at no more than 8 x 32 / 576 = 44% of the
+multipliers, and at half of that in 2X2 regions, whose passes hold 4 tiles.
+
+The parameters of a streamed layer stay with the k-group (one kb) and use the
+parameter half of the k-group's sequence, released when the last pass of the
+k-group commits, as for a resident layer.
+
+2.4 Activation bank mapping
 ---------------------------
 
 The activation half of a region holds the region's patch. Region-local pixel
@@ -147,7 +177,10 @@ The stage in which a fault is found decides the restart point:
 
 * V fill (input-transform check, activation double error). The V half is
   refilled, after an in-place refetch of the failing tile's patch for that cb
-  where the activation word is bad.
+  where the activation word is bad. The accumulate of a chunk can start on
+  ``vf_near``, before the checks of its fill have ended (section 4.9). A V
+  fill fault reported once the chunk's first block has started is therefore
+  handled as an accumulate fault of the pass.
 * Accumulate (lane relation, V parity, V, weight or accumulator double error).
   The pass is abandoned and restarts from chunk 0 with its V refilled from the
   activation half, which is held until the pass commits. A held V half is
@@ -158,6 +191,19 @@ The stage in which a fault is found decides the restart point:
 * Update count mismatch or accumulator double error in the drain. The pass is
   rerun from refilled V, because repeating the drain reads the same short or
   bad word again.
+
+A rerun from the start of accumulate of a streamed pass must fetch its weight
+rows again, because their halves were released as they were read. The rows
+are refetched from the pass record alone: the record's kb0 and cfg_cb give
+every piece (section 2.3). The rerun waits until the weight client is idle,
+sets the stream pointer back to the failing pass with the next piece at cb 0,
+and sets the fill's piece counts (issued and filled) equal to the issue's
+released count, so pieces already fetched for later passes are dropped and
+fetched again after the rerun. A resident k-group needs no refetch, because
+its half is held until its last pass commits. A double error in a streamed
+weight row is handled like any weight double error. Refetching only the
+failing (kb, cb) block in place works for both, since the block's rows sit at
+the same rows of the half that holds its piece.
 
 4 Interfaces
 ============
@@ -215,7 +261,7 @@ reads and is only requested while no job runs.
 (``af_iy0``, ``af_ix0``) (signed) and whose size is ``af_rows`` x ``af_cols``
 pixels (at most 18 x 18). The DMA reads the pixels of the patch that lie in the
 input tensor, zero-fills channels C to 8 CB - 1, and writes every word (pixel,
-cb) through ``act_wr_*`` with the mapping of section 2.3, up to 16 words per
+cb) through ``act_wr_*`` with the mapping of section 2.4, up to 16 words per
 cycle in distinct banks. ``af_done`` pulses when the last word has been
 presented to the scratchpad. The sequencer issues a fill only for a released
 half. The fill of a C with 8 CB a multiple of 32 must sustain 32 bytes per
@@ -224,16 +270,31 @@ cycle.
 4.6 Weight fill (sk_seq and sk_dma)
 -----------------------------------
 
-``wf_*`` fills weight half ``wf_half`` with the k-group of kbs ``wf_kb0`` to
-``wf_kb0 + wf_nkb - 1`` and parameter half ``wf_half`` with its channels. The
-blocks of a k-group are contiguous in DRAM from WT_ADDR + wf_kb0 x CB x 576.
-Row r of the half (r = ((kb - wf_kb0) x CB + cb) x 8 + ci) holds the 72 bytes of
-input channel ci of block (kb, cb), byte 0 in bits 7:0, so filter co tap t is
-byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8 kb + 7,
-channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0], bias[31:0]}
-(bias in the low bits). Channels at or above K are written as zero and not
-read. ``wf_done`` pulses when the last row and parameter word have been
-presented.
+``wf_*`` fills weight half ``wf_half`` with cbs ``wf_cb0`` to ``wf_cb0 +
+wf_ncb - 1`` of kbs ``wf_kb0`` to ``wf_kb0 + wf_nkb - 1`` when ``wf_rows`` is
+set, and parameter half ``wf_half`` with the channels of those kbs when
+``wf_par`` is set. The sequencer sends the three kinds of fill listed below.
+A streamed layer sends the parameter fill in place of the k-group fill.
+
+==========  ======  ========  ======  =======  ======  =====================
+Fill        wf_cb0  wf_ncb    wf_nkb  wf_rows  wf_par  Halves alternate per
+==========  ======  ========  ======  =======  ======  =====================
+K-group     0       CB        n_kb    1        1       k-group
+Parameters  0       0         1       0        1       k-group
+Piece       64 j    up to 64  1       1        0       piece
+==========  ======  ========  ======  =======  ======  =====================
+
+The blocks of one fill are contiguous in DRAM from WT_ADDR + (wf_kb0 x CB +
+wf_cb0) x 576, because a fill covers either whole kbs or part of one kb. Row r
+of the half (r = ((kb - wf_kb0) x wf_ncb + cb - wf_cb0) x 8 + ci) holds the 72
+bytes of input channel ci of block (kb, cb), byte 0 in bits 7:0, so filter co
+tap t is byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8
+kb + 7, channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0],
+bias[31:0]} (bias in the low bits). Channels at or above K are written as zero
+and not read. ``wf_done`` pulses when the last row and parameter word have
+been presented. The DMA runs one weight fill at a time, so each ``wf_done``
+belongs to the last fill taken. K-group fills go first when both kinds are
+ready.
 
 4.7 Write-out (sk_seq and sk_dma)
 ---------------------------------
@@ -283,6 +344,29 @@ presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
 zero count is answered with ``vf_done`` alone. The data of a disabled bank is
 ignored.
+
+The transform takes the next command in the cycle after the last window of
+the current one has been read, so windows of two chunks follow with one idle
+cycle and their dones come in command order. The sequencer keeps at most two
+fills in flight. The first V write of a command comes exactly SK_VF_WR_LAT (9)
+cycles after it is taken. ``vf_near`` pulses once per command, exactly
+SK_VF_NEAR (4) cycles before its last V write is presented (for a command
+with a zero count, 4 cycles before the write it would have had last).
+
+Both halves of the V buffer are single-port, so the reads of a chunk and the
+writes of the fill into the same half must never overlap. The sequencer keeps
+them apart by timing alone:
+
+* A half is released at slot 1 of the last block of the chunk that reads it.
+  The next fill into that half is taken 3 cycles after the slot at the
+  earliest, so its first write comes one cycle after the block's last read.
+* The first block of a chunk starts in the cycle after ``vf_near`` of its
+  fill at the earliest. Its first read then comes two cycles after the fill's
+  last write (SK_SPAD_WR_LAT).
+
+With one kb per k-group a chunk keeps the arrays busy for 64 cycles and its
+fill also takes 64 cycles, so these two rules let the fill of every chunk run
+under the array work of the chunk before it.
 
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------

@@ -29,7 +29,9 @@ localparam integer SK_TILE_W = 12;  // tile index: 0 to 2,048
 localparam integer SK_STRIDE_W = 32;
 localparam integer SK_COORD_W = 14;  // signed pixel coordinate, -1 to 4,097
 
-localparam integer SK_CB_MAX_RUN = 64;  // C8 up to 512 runs in this version
+localparam integer SK_CB_MAX = 256;  // cbs of a layer, C up to 2,048
+localparam integer SK_CB_HALF = 64;  // cbs of one kb that fit a weight half
+localparam integer SK_NCB_W = 7;  // cbs in a weight fill, 1 to 64
 localparam integer SK_NKB_MAX = 8;  // kbs per k-group
 localparam integer SK_NKB_W = 4;  // 1 to 8
 localparam integer SK_CHUNK_CB = 8;  // cbs per chunk
@@ -96,6 +98,8 @@ localparam integer SK_STG_DW = 256;
 // Pipeline latencies shared between units
 // ===========================================================================
 localparam integer SK_WX_LAT = 4;  // weight transform: decoded row in to shadow row out
+localparam integer SK_VF_WR_LAT = 9;  // V fill taken to its first V write
+localparam integer SK_VF_NEAR = 4;  // vf_near to the last V write of its fill
 
 // ===========================================================================
 // Descriptor

@@ -70,6 +70,10 @@ module sk_dma (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done,
     wo_valid,
     wo_ready,
@@ -180,6 +184,10 @@ module sk_dma (
   input wire wf_half;
   input wire [SK_KB_W-1:0] wf_kb0;
   input wire [SK_NKB_W-1:0] wf_nkb;
+  input wire [SK_CB_W-1:0] wf_cb0;
+  input wire [SK_NCB_W-1:0] wf_ncb;
+  input wire wf_rows;
+  input wire wf_par;
   output wire wf_done;
   input wire wo_valid;
   output wire wo_ready;
@@ -398,6 +406,10 @@ module sk_dma (
       .wf_half     (wf_half),
       .wf_kb0      (wf_kb0),
       .wf_nkb      (wf_nkb),
+      .wf_cb0      (wf_cb0),
+      .wf_ncb      (wf_ncb),
+      .wf_rows     (wf_rows),
+      .wf_par      (wf_par),
       .wf_done     (wf_done),
       .req_valid   (wt_req_valid),
       .req_ready   (wt_req_ready),

@@ -15,6 +15,10 @@ module sk_dma_wt (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done,
     req_valid,
     req_ready,
@@ -64,6 +68,10 @@ module sk_dma_wt (
   input wire wf_half;
   input wire [SK_KB_W-1:0] wf_kb0;
   input wire [SK_NKB_W-1:0] wf_nkb;
+  input wire [SK_CB_W-1:0] wf_cb0;
+  input wire [SK_NCB_W-1:0] wf_ncb;
+  input wire wf_rows;
+  input wire wf_par;
   output wire wf_done;
   output wire req_valid;
   input wire req_ready;
@@ -90,7 +98,12 @@ module sk_dma_wt (
   reg                  half_reg;
   reg  [  SK_KB_W-1:0] kb0_reg;
   reg  [ SK_NKB_W-1:0] nkb_reg;
+  reg  [  SK_CB_W-1:0] cb0_reg;
+  reg  [ SK_NCB_W-1:0] ncb_reg;
+  reg                  with_rows_reg;
+  reg                  with_par_reg;
   reg  [          6:0] nch_reg;
+  reg  [SK_ADDR_W-1:0] wt_base_reg;
   reg  [SK_ADDR_W-1:0] wt_start_reg;
   reg  [SK_ADDR_W-1:0] par_start_reg;
   reg  [  BEATS_W-1:0] wt_beats_reg;
@@ -109,8 +122,9 @@ module sk_dma_wt (
   wire [   SK_K_W-1:0] nch_full = ch_lim - ch_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block offset kb0 x CB x 576 and block count nkb x CB
+  // Block offset (kb0 x CB + cb0) x 576 and block count nkb x ncb
   wire [ OFFSET_W-1:0] block_bytes = {cfg_cb, 9'd0} + {3'd0, cfg_cb, 6'd0};
+  wire [ OFFSET_W-1:0] cb0_bytes = {cb0_reg, 9'd0} + {3'd0, cb0_reg, 6'd0};
   wire                 mul_off_busy;
   wire                 mul_cnt_busy;
   wire [SK_ADDR_W-1:0] block_offset;
@@ -137,7 +151,7 @@ module sk_dma_wt (
       .clk    (clk),
       .rst    (rst),
       .start  (mul_start),
-      .a      ({{(BLOCKS_W - SK_CB_W) {1'b0}}, cfg_cb}),
+      .a      ({{(BLOCKS_W - SK_NCB_W) {1'b0}}, ncb_reg}),
       .b      (nkb_reg),
       .busy   (mul_cnt_busy),
       .product(block_count)
@@ -153,8 +167,8 @@ module sk_dma_wt (
         W_IDLE:  if (accept) state_reg <= W_SETUP;
         W_SETUP: state_reg <= W_MUL;
         W_MUL:   if (!mul_off_busy && !mul_cnt_busy) state_reg <= W_SIZE;
-        W_SIZE:  state_reg <= W_WSEG;
-        W_WSEG:  if (seg_free) state_reg <= W_PSEG;
+        W_SIZE:  state_reg <= with_rows_reg ? W_WSEG : W_PSEG;
+        W_WSEG:  if (seg_free) state_reg <= with_par_reg ? W_PSEG : W_DATA;
         W_PSEG:  if (seg_free) state_reg <= W_DATA;
         W_DATA:  if (data_done) state_reg <= W_IDLE;
         default: state_reg <= W_IDLE;
@@ -164,17 +178,26 @@ module sk_dma_wt (
 
   always @(posedge clk) begin
     if (accept) begin
-      half_reg <= wf_half;
-      kb0_reg  <= wf_kb0;
-      nkb_reg  <= wf_nkb;
+      half_reg      <= wf_half;
+      kb0_reg       <= wf_kb0;
+      nkb_reg       <= wf_nkb;
+      cb0_reg       <= wf_cb0;
+      ncb_reg       <= wf_ncb;
+      with_rows_reg <= wf_rows;
+      with_par_reg  <= wf_par;
     end
-    if (state_reg == W_SETUP) nch_reg <= nch_full[6:0];
+    if (state_reg == W_SETUP) begin
+      nch_reg     <= nch_full[6:0];
+      wt_base_reg <= cfg_wt_addr + {{(SK_ADDR_W - OFFSET_W) {1'b0}}, cb0_bytes};
+    end
     if (state_reg == W_SIZE) begin
-      wt_start_reg <= cfg_wt_addr + block_offset;
+      wt_start_reg <= wt_base_reg + block_offset;
       par_start_reg <= cfg_par_addr + {{(SK_ADDR_W - SK_KB_W - 7) {1'b0}}, kb0_reg, 7'd0};
       wt_beats_reg <= {block_count, 4'd0} + {3'd0, block_count, 1'd0};
-      par_beats_reg <= {{(BEATS_W - 6) {1'b0}}, nch_reg[6:1]} + {{(BEATS_W - 1) {1'b0}}, nch_reg[0]};
-      rows_reg <= {block_count, 3'd0};
+      par_beats_reg <= with_par_reg ?
+          {{(BEATS_W - 6) {1'b0}}, nch_reg[6:1]} + {{(BEATS_W - 1) {1'b0}}, nch_reg[0]} :
+          {BEATS_W{1'b0}};
+      rows_reg <= with_rows_reg ? {block_count, 3'd0} : {ROWS_W{1'b0}};
     end
   end
 
@@ -301,9 +324,10 @@ module sk_dma_wt (
       par_en_reg <= 1'b0;
       done_reg   <= 1'b0;
     end else begin
-      wt_en_reg  <= row_step;
+      wt_en_reg <= row_step;
       par_en_reg <= par_step && word_end;
-      done_reg   <= par_step && pbeat_reg == par_beats_reg - 1'b1;
+      done_reg   <= (par_step && pbeat_reg == par_beats_reg - 1'b1) ||
+          (row_step && !with_par_reg && row_reg == rows_reg - 1'b1);
     end
   end
 

@@ -30,8 +30,6 @@ module sk_regs_check (
   localparam [SK_DIM_W-1:0] DIM_MAX = 13'd4096;
   localparam [SK_DIM_W-1:0] DIM_MIN_PAD0 = 13'd3;
   localparam [SK_CH_W-1:0] C_MAX = 12'd2048;
-  localparam integer C_MAX_RUN_INT = SK_CB_MAX_RUN * 8;
-  localparam [SK_CH_W-1:0] C_MAX_RUN = C_MAX_RUN_INT[SK_CH_W-1:0];
   localparam [SK_K_W-1:0] K_MAX = 13'd4096;
   localparam [3:0] FORMATS = (SPARSE != 0) ? 4'b0010 : 4'b0001;
 
@@ -83,7 +81,7 @@ module sk_regs_check (
       bad_align_reg <= (wt_low != 5'd0) | (par_low != 5'd0);
       bad_pix_reg <= (in_ps < {{(SK_STRIDE_W - SK_CH_W) {1'b0}}, channels}) |
           (out_ps < {{(SK_STRIDE_W - SK_K_W) {1'b0}}, kernels});
-      unsupported_reg <= (op == SK_OP_CONV1) | (channels > C_MAX_RUN);
+      unsupported_reg <= (op == SK_OP_CONV1);
       out_width_reg <= (op == SK_OP_CONV3_PAD0) ? width - 13'd2 : width;
     end
   end

@@ -51,6 +51,10 @@ module sk_seq (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done,
     wo_valid,
     wo_ready,
@@ -80,6 +84,7 @@ module sk_seq (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     wt_rd_en,
     wt_rd_half,
     wt_rd_row,
@@ -206,6 +211,10 @@ module sk_seq (
   output wire wf_half;
   output wire [SK_KB_W-1:0] wf_kb0;
   output wire [SK_NKB_W-1:0] wf_nkb;
+  output wire [SK_CB_W-1:0] wf_cb0;
+  output wire [SK_NCB_W-1:0] wf_ncb;
+  output wire wf_rows;
+  output wire wf_par;
   input wire wf_done;
   output wire wo_valid;
   input wire wo_ready;
@@ -235,6 +244,7 @@ module sk_seq (
   output wire [SK_CB_W-1:0] vf_cb0;
   output wire [3:0] vf_ncb;
   input wire vf_done;
+  input wire vf_near;
   output wire wt_rd_en;
   output wire wt_rd_half;
   output wire [SK_WT_AW-1:0] wt_rd_row;
@@ -447,6 +457,7 @@ module sk_seq (
   wire [          1:0] side_w_log;
   wire [          1:0] side_h_log;
   wire                 one_kgroup;
+  wire                 stream;
 
   sk_seq_cfg u_cfg (
       .clk          (clk),
@@ -481,7 +492,8 @@ module sk_seq (
       .region_count (region_count),
       .side_w_log   (side_w_log),
       .side_h_log   (side_h_log),
-      .one_kgroup   (one_kgroup)
+      .one_kgroup   (one_kgroup),
+      .stream       (stream)
   );
 
   // =========================================================================
@@ -535,10 +547,14 @@ module sk_seq (
   // =========================================================================
   // Activation and weight fills
   // =========================================================================
-  wire [SEQ_W-1:0] act_done_seq;
-  wire [SEQ_W-1:0] act_rel_seq;
-  wire [SEQ_W-1:0] wt_done_seq;
-  wire [SEQ_W-1:0] wt_rel_seq;
+  wire [  SEQ_W-1:0] act_done_seq;
+  wire [  SEQ_W-1:0] act_rel_seq;
+  wire [  SEQ_W-1:0] wt_done_seq;
+  wire [  SEQ_W-1:0] wt_rel_seq;
+  wire [  SEQ_W-1:0] st_done_seq;
+  wire [  SEQ_W-1:0] st_rel_seq;
+  wire [RING_AW-1:0] stream_ptr;
+  wire [SK_KB_W-1:0] stream_kb0;
 
   sk_seq_fill u_fill (
       .clk         (clk),
@@ -557,6 +573,13 @@ module sk_seq (
       .side_w_log  (side_w_log),
       .side_h_log  (side_h_log),
       .one_kgroup  (one_kgroup),
+      .stream      (stream),
+      .cfg_cb      (cfg_cb),
+      .walk_ptr    (walk_ptr),
+      .stream_ptr  (stream_ptr),
+      .stream_kb0  (stream_kb0),
+      .st_rel_seq  (st_rel_seq),
+      .st_done_seq (st_done_seq),
       .act_rel_seq (act_rel_seq),
       .wt_rel_seq  (wt_rel_seq),
       .act_done_seq(act_done_seq),
@@ -575,6 +598,10 @@ module sk_seq (
       .wf_half     (wf_half),
       .wf_kb0      (wf_kb0),
       .wf_nkb      (wf_nkb),
+      .wf_cb0      (wf_cb0),
+      .wf_ncb      (wf_ncb),
+      .wf_rows     (wf_rows),
+      .wf_par      (wf_par),
       .wf_done     (wf_done)
   );
 
@@ -582,7 +609,6 @@ module sk_seq (
   // Pass records, V fill, drain and write-out
   // =========================================================================
   wire [         SEQ_W-1:0] v_rel_seq;
-  wire [         SEQ_W-1:0] vf_done_seq;
   wire [       RING_AW-1:0] is_rd_ptr;
   wire [               3:0] is_rd_ntiles;
   wire [      SK_NKB_W-1:0] is_rd_nkb;
@@ -632,12 +658,13 @@ module sk_seq (
       .act_rel_seq  (act_rel_seq),
       .wt_rel_seq   (wt_rel_seq),
       .v_rel_seq    (v_rel_seq),
-      .vf_done_seq  (vf_done_seq),
       .acc_done_ptr (acc_done_ptr),
       .issue_ptr    (is_rd_ptr),
       .issue_ntiles (is_rd_ntiles),
       .issue_nkb    (is_rd_nkb),
       .issue_wt_seq (is_rd_wt_seq),
+      .stream_ptr   (stream_ptr),
+      .stream_kb0   (stream_kb0),
       .log_ptr      (log_rd_ptr),
       .log_ty0      (log_rd_ty0),
       .log_tx0      (log_rd_tx0),
@@ -697,6 +724,7 @@ module sk_seq (
       .start         (job_start),
       .halt          (~go),
       .cfg_cb        (cfg_cb),
+      .stream        (stream),
       .walk_ptr      (walk_ptr),
       .walk_done     (walk_done),
       .rd_ptr        (is_rd_ptr),
@@ -705,7 +733,9 @@ module sk_seq (
       .rd_wt_seq     (is_rd_wt_seq),
       .wt_rel_seq    (wt_rel_seq),
       .wt_done_seq   (wt_done_seq),
-      .vf_done_seq   (vf_done_seq),
+      .st_done_seq   (st_done_seq),
+      .st_rel_seq    (st_rel_seq),
+      .vf_near       (vf_near),
       .commit_ptr    (commit_ptr),
       .v_rel_seq     (v_rel_seq),
       .wx_pass       (wx_pass),

@@ -34,7 +34,8 @@ module sk_seq_cfg (
     region_count,
     side_w_log,
     side_h_log,
-    one_kgroup
+    one_kgroup,
+    stream
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -84,6 +85,7 @@ module sk_seq_cfg (
   output wire [1:0] side_w_log;
   output wire [1:0] side_h_log;
   output wire one_kgroup;
+  output wire stream;
 
   // =========================================================================
   // Descriptor capture
@@ -180,6 +182,7 @@ module sk_seq_cfg (
   reg [SK_TILE_W-1:0] ty_reg;
   reg [SK_TILE_W-1:0] tx_reg;
   reg [ SK_NKB_W-1:0] nkb_reg;
+  reg                 stream_reg;
   reg [          2:0] bank_cols_reg;
   reg [          1:0] w_log_reg;
   reg [          1:0] h_log_reg;
@@ -230,6 +233,7 @@ module sk_seq_cfg (
       ty_reg        <= {SK_TILE_W{1'b0}};
       tx_reg        <= {SK_TILE_W{1'b0}};
       nkb_reg       <= {SK_NKB_W{1'b0}};
+      stream_reg    <= 1'b0;
       bank_cols_reg <= 3'd0;
       w_log_reg     <= 2'd0;
       h_log_reg     <= 2'd0;
@@ -237,6 +241,7 @@ module sk_seq_cfg (
       ty_reg        <= ho_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, ho_reg[0]};
       tx_reg        <= wo_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, wo_reg[0]};
       nkb_reg       <= nkb_next;
+      stream_reg    <= (cb_reg > SK_CB_HALF[SK_CB_W-1:0]);
       bank_cols_reg <= bank_cols_next;
       w_log_reg     <= w_log_next;
       h_log_reg     <= h_log_next;
@@ -304,5 +309,6 @@ module sk_seq_cfg (
   assign side_w_log    = w_log_reg;
   assign side_h_log    = h_log_reg;
   assign one_kgroup    = one_kgroup_reg;
+  assign stream        = stream_reg;
 
 endmodule

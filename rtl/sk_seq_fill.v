@@ -18,6 +18,13 @@ module sk_seq_fill (
     side_w_log,
     side_h_log,
     one_kgroup,
+    stream,
+    cfg_cb,
+    walk_ptr,
+    stream_ptr,
+    stream_kb0,
+    st_rel_seq,
+    st_done_seq,
     act_rel_seq,
     wt_rel_seq,
     act_done_seq,
@@ -36,6 +43,10 @@ module sk_seq_fill (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done
 );
 
@@ -46,6 +57,8 @@ module sk_seq_fill (
   localparam integer SEQ_W = 2;
   localparam integer SIDE_W = 4;
   localparam integer RCNT_W = 2 * SK_TILE_W;
+  localparam integer RING_AW = 4;
+  localparam integer PTR_W = RING_AW + 1;
 
   input wire clk;
   input wire rst;
@@ -63,6 +76,13 @@ module sk_seq_fill (
   input wire [1:0] side_w_log;
   input wire [1:0] side_h_log;
   input wire one_kgroup;
+  input wire stream;
+  input wire [SK_CB_W-1:0] cfg_cb;
+  input wire [PTR_W-1:0] walk_ptr;
+  output wire [RING_AW-1:0] stream_ptr;
+  input wire [SK_KB_W-1:0] stream_kb0;
+  input wire [SEQ_W-1:0] st_rel_seq;
+  output wire [SEQ_W-1:0] st_done_seq;
   input wire [SEQ_W-1:0] act_rel_seq;
   input wire [SEQ_W-1:0] wt_rel_seq;
   output wire [SEQ_W-1:0] act_done_seq;
@@ -81,6 +101,10 @@ module sk_seq_fill (
   output wire wf_half;
   output wire [SK_KB_W-1:0] wf_kb0;
   output wire [SK_NKB_W-1:0] wf_nkb;
+  output wire [SK_CB_W-1:0] wf_cb0;
+  output wire [SK_NCB_W-1:0] wf_ncb;
+  output wire wf_rows;
+  output wire wf_par;
   input wire wf_done;
 
   // =========================================================================
@@ -159,12 +183,19 @@ module sk_seq_fill (
   assign act_done_seq = act_done_seq_reg;
 
   // =========================================================================
-  // Weight fills, one k-group after another
+  // K-group fills: weight rows and parameters, or parameters alone when the
+  // rows stream
   // =========================================================================
   reg                 wf_valid_reg;
   reg                 wf_half_reg;
   reg  [ SK_KB_W-1:0] wf_kb0_reg;
   reg  [SK_NKB_W-1:0] wf_nkb_reg;
+  reg  [ SK_CB_W-1:0] wf_cb0_reg;
+  reg  [SK_NCB_W-1:0] wf_ncb_reg;
+  reg                 wf_rows_reg;
+  reg                 wf_par_reg;
+  reg                 wf_stream_reg;
+  reg                 wf_busy_stream_reg;
   reg  [ SK_KB_W-1:0] wf_next_kb0_reg;
   reg  [  RCNT_W-1:0] wf_region_reg;
   reg                 wf_finished_reg;
@@ -174,22 +205,47 @@ module sk_seq_fill (
   wire [ SK_KB_W-1:0] cfg_nkb_wide = {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
   wire                wf_accept = wf_valid_reg & wf_ready;
   wire [   SEQ_W-1:0] wt_used = wf_seq_reg - wt_rel_seq;
-  wire                wf_raise = ~wf_finished_reg & (wt_used < 2'd2);
+  wire                kg_raise = ~wf_finished_reg & (wt_used < 2'd2);
   wire [ SK_KB_W-1:0] wf_left = cfg_kb - wf_next_kb0_reg;
   wire                wf_kg_last = (wf_left <= cfg_nkb_wide);
   wire                wf_region_last = one_kgroup | (wf_region_reg + 1'b1 == region_count);
 
+  // =========================================================================
+  // Streamed rows: up to 64 cbs of one pass's kb per half, in pass order
+  // =========================================================================
+  reg  [   PTR_W-1:0] st_ptr_reg;
+  reg  [ SK_CB_W-1:0] st_cb0_reg;
+  reg  [   SEQ_W-1:0] st_seq_reg;
+  reg  [   SEQ_W-1:0] st_done_seq_reg;
+
+  wire [   SEQ_W-1:0] st_used = st_seq_reg - st_rel_seq;
+  wire                st_raise = stream & (st_ptr_reg != walk_ptr) & (st_used < 2'd2);
+  wire [ SK_CB_W-1:0] st_left = cfg_cb - st_cb0_reg;
+  wire                st_pass_end = (st_left <= SK_CB_HALF[SK_CB_W-1:0]);
+  wire [SK_NCB_W-1:0] st_ncb = st_pass_end ? st_left[SK_NCB_W-1:0] : SK_CB_HALF[SK_NCB_W-1:0];
+
+  // =========================================================================
+  // Weight fill command, k-group fills first
+  // =========================================================================
   always @(posedge clk) begin
     if (rst | clear) begin
-      wf_valid_reg    <= 1'b0;
-      wf_finished_reg <= 1'b0;
-      wf_seq_reg      <= {SEQ_W{1'b0}};
-      wt_done_seq_reg <= {SEQ_W{1'b0}};
-      wf_next_kb0_reg <= {SK_KB_W{1'b0}};
-      wf_region_reg   <= {RCNT_W{1'b0}};
+      wf_valid_reg       <= 1'b0;
+      wf_busy_stream_reg <= 1'b0;
+      wf_finished_reg    <= 1'b0;
+      wf_seq_reg         <= {SEQ_W{1'b0}};
+      wt_done_seq_reg    <= {SEQ_W{1'b0}};
+      wf_next_kb0_reg    <= {SK_KB_W{1'b0}};
+      wf_region_reg      <= {RCNT_W{1'b0}};
+      st_ptr_reg         <= {PTR_W{1'b0}};
+      st_cb0_reg         <= {SK_CB_W{1'b0}};
+      st_seq_reg         <= {SEQ_W{1'b0}};
+      st_done_seq_reg    <= {SEQ_W{1'b0}};
     end else begin
-      wf_valid_reg <= go & (wf_valid_reg ? ~wf_ready : wf_raise);
-      if (wf_accept) begin
+      wf_valid_reg <= go & (wf_valid_reg ? ~wf_ready : (kg_raise | st_raise));
+
+      if (wf_accept) wf_busy_stream_reg <= wf_stream_reg;
+
+      if (wf_accept & ~wf_stream_reg) begin
         wf_seq_reg <= wf_seq_reg + 1'b1;
         if (wf_kg_last) begin
           wf_next_kb0_reg <= {SK_KB_W{1'b0}};
@@ -199,15 +255,43 @@ module sk_seq_fill (
           wf_next_kb0_reg <= wf_next_kb0_reg + cfg_nkb_wide;
         end
       end
-      if (wf_done) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
+
+      if (wf_accept & wf_stream_reg) begin
+        st_seq_reg <= st_seq_reg + 1'b1;
+        if (st_pass_end) begin
+          st_cb0_reg <= {SK_CB_W{1'b0}};
+          st_ptr_reg <= st_ptr_reg + 1'b1;
+        end else begin
+          st_cb0_reg <= st_cb0_reg + SK_CB_HALF[SK_CB_W-1:0];
+        end
+      end
+
+      // One weight fill runs at a time, so a done belongs to the last one taken
+      if (wf_done & ~wf_busy_stream_reg) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
+      if (wf_done & wf_busy_stream_reg) st_done_seq_reg <= st_done_seq_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (~wf_valid_reg) begin
-      wf_half_reg <= wf_seq_reg[0];
-      wf_kb0_reg  <= wf_next_kb0_reg;
-      wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
+      wf_stream_reg <= ~kg_raise;
+      if (kg_raise) begin
+        wf_half_reg <= wf_seq_reg[0];
+        wf_kb0_reg  <= wf_next_kb0_reg;
+        wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
+        wf_cb0_reg  <= {SK_CB_W{1'b0}};
+        wf_ncb_reg  <= stream ? {SK_NCB_W{1'b0}} : cfg_cb[SK_NCB_W-1:0];
+        wf_rows_reg <= ~stream;
+        wf_par_reg  <= 1'b1;
+      end else begin
+        wf_half_reg <= st_seq_reg[0];
+        wf_kb0_reg  <= stream_kb0;
+        wf_nkb_reg  <= {{(SK_NKB_W - 1) {1'b0}}, 1'b1};
+        wf_cb0_reg  <= st_cb0_reg;
+        wf_ncb_reg  <= st_ncb;
+        wf_rows_reg <= 1'b1;
+        wf_par_reg  <= 1'b0;
+      end
     end
   end
 
@@ -215,6 +299,12 @@ module sk_seq_fill (
   assign wf_half     = wf_half_reg;
   assign wf_kb0      = wf_kb0_reg;
   assign wf_nkb      = wf_nkb_reg;
+  assign wf_cb0      = wf_cb0_reg;
+  assign wf_ncb      = wf_ncb_reg;
+  assign wf_rows     = wf_rows_reg;
+  assign wf_par      = wf_par_reg;
   assign wt_done_seq = wt_done_seq_reg;
+  assign stream_ptr  = st_ptr_reg[RING_AW-1:0];
+  assign st_done_seq = st_done_seq_reg;
 
 endmodule

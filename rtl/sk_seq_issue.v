@@ -7,6 +7,7 @@ module sk_seq_issue (
     start,
     halt,
     cfg_cb,
+    stream,
     walk_ptr,
     walk_done,
     rd_ptr,
@@ -15,7 +16,9 @@ module sk_seq_issue (
     rd_wt_seq,
     wt_rel_seq,
     wt_done_seq,
-    vf_done_seq,
+    st_done_seq,
+    st_rel_seq,
+    vf_near,
     commit_ptr,
     v_rel_seq,
     wx_pass,
@@ -47,6 +50,7 @@ module sk_seq_issue (
   localparam integer SEQ_W = 2;
   localparam integer KB_LOCAL_W = 3;  // kb within a k-group
   localparam integer CB_LOCAL_W = 3;  // cb within a chunk
+  localparam integer PIECE_CB_W = 6;  // cb within a streamed half
   localparam [SK_SLOT_W-1:0] LAST_STEP = {SK_SLOT_W{1'b1}};
 
   // Pipeline stages after the issue decision: weight row read, row to the
@@ -54,6 +58,12 @@ module sk_seq_issue (
   localparam integer WX_STAGE = SK_SPAD_RD_LAT;
   localparam integer VB_STAGE = SK_WX_LAT;
   localparam integer CL_STAGE = SK_WX_LAT + SK_SPAD_RD_LAT;
+
+  // A V half is released at this slot of the last block of its chunk. The
+  // release is seen two cycles after the slot and the next fill is taken a
+  // cycle later at the earliest, so its first V write comes SK_VF_WR_LAT
+  // cycles after that, one cycle after the last V read of the block.
+  localparam integer REL_STEP = SK_SLOTS + VB_STAGE - SK_VF_WR_LAT - 2;
 
   // V side fields carried down the pipeline
   localparam integer VF_PASS = 0;
@@ -74,6 +84,7 @@ module sk_seq_issue (
   input wire start;
   input wire halt;
   input wire [SK_CB_W-1:0] cfg_cb;
+  input wire stream;
   input wire [PTR_W-1:0] walk_ptr;
   input wire walk_done;
   output wire [RING_AW-1:0] rd_ptr;
@@ -82,7 +93,9 @@ module sk_seq_issue (
   input wire [SEQ_W-1:0] rd_wt_seq;
   input wire [SEQ_W-1:0] wt_rel_seq;
   input wire [SEQ_W-1:0] wt_done_seq;
-  input wire [SEQ_W-1:0] vf_done_seq;
+  input wire [SEQ_W-1:0] st_done_seq;
+  output wire [SEQ_W-1:0] st_rel_seq;
+  input wire vf_near;
   input wire [PTR_W-1:0] commit_ptr;
   output wire [SEQ_W-1:0] v_rel_seq;
   output wire [RING_AW-1:0] wx_pass;
@@ -124,6 +137,7 @@ module sk_seq_issue (
   reg [SK_NKB_W-1:0] next_nkb_reg;
   reg [3:0] next_ntiles_reg;
   reg [SEQ_W-1:0] next_wt_seq_reg;
+  reg [SEQ_W-1:0] next_st_seq_reg;
 
   // Current block (V side)
   reg cur_valid_reg;
@@ -138,6 +152,8 @@ module sk_seq_issue (
 
   reg [SK_SLOT_W-1:0] step_reg;
   reg [SEQ_W-1:0] v_rel_reg;
+  reg [SEQ_W-1:0] v_near_seq_reg;
+  reg [SEQ_W-1:0] st_rel_reg;
 
   wire [SK_CB_W-1:0] next_cb_inc = next_cb_reg + 1'b1;
   wire [SK_WT_AW-1:0] cb_stride = {cfg_cb[SK_WT_AW-4:0], 3'b000};
@@ -145,6 +161,7 @@ module sk_seq_issue (
   wire next_cb_end = (next_cb_inc == cfg_cb);
   wire next_pass_end = next_kb_end & next_cb_end;
   wire next_chunk_end = next_kb_end & (next_cb_end | (next_cb_reg[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b1}}));
+  wire next_piece_end = stream & next_kb_end & (next_cb_end | (&next_cb_reg[PIECE_CB_W-1:0]));
 
   wire pass_ready = (load_ptr_reg != walk_ptr);
   wire stream_end = ~next_valid_reg & walk_done & ~pass_ready;
@@ -157,10 +174,13 @@ module sk_seq_issue (
   wire [SEQ_W-1:0] wt_ahead = next_wt_seq_reg - wt_rel_seq;
   wire [SEQ_W-1:0] wt_filled = wt_done_seq - wt_rel_seq;
   wire [SEQ_W-1:0] v_ahead = cur_vseq_reg - v_rel_reg;
-  wire [SEQ_W-1:0] v_filled = vf_done_seq - v_rel_reg;
+  wire [SEQ_W-1:0] v_filled = v_near_seq_reg - v_rel_reg;
   wire [PTR_W-1:0] acc_ahead = cur_pass_reg - commit_ptr;
+  wire [SEQ_W-1:0] st_ahead = next_st_seq_reg - st_rel_reg;
+  wire [SEQ_W-1:0] st_filled = st_done_seq - st_rel_reg;
 
-  wire wt_ready = (wt_ahead < wt_filled);
+  // Streamed rows also need their own half filled
+  wire wt_ready = (wt_ahead < wt_filled) & (~stream | (st_ahead < st_filled));
   wire v_ready = (v_ahead < v_filled);
   wire acc_ready = (acc_ahead < 2);
 
@@ -179,12 +199,13 @@ module sk_seq_issue (
   // =========================================================================
   always @(posedge clk) begin
     if (rst | start) begin
-      load_ptr_reg   <= {PTR_W{1'b0}};
-      next_valid_reg <= 1'b0;
-      cur_valid_reg  <= 1'b0;
-      step_reg       <= {SK_SLOT_W{1'b0}};
+      load_ptr_reg    <= {PTR_W{1'b0}};
+      next_valid_reg  <= 1'b0;
+      cur_valid_reg   <= 1'b0;
+      step_reg        <= {SK_SLOT_W{1'b0}};
       // The first chunk loaded takes sequence number 0
-      next_vseq_reg  <= {SEQ_W{1'b1}};
+      next_vseq_reg   <= {SEQ_W{1'b1}};
+      next_st_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       if (step) step_reg <= step_reg + 1'b1;
 
@@ -202,6 +223,10 @@ module sk_seq_issue (
         end else if (next_kb_end & (next_cb_inc[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b0}})) begin
           next_vseq_reg <= next_vseq_reg + 1'b1;
         end
+      end
+
+      if (block_done & next_valid_reg & next_piece_end) begin
+        next_st_seq_reg <= next_st_seq_reg + 1'b1;
       end
     end
   end
@@ -247,7 +272,7 @@ module sk_seq_issue (
   // =========================================================================
   wire slot_live = step & cur_valid_reg & ({1'b0, step_reg} < cur_ntiles_reg);
   wire slot_last = cur_last_reg & ({1'b0, step_reg} + 1'b1 == cur_ntiles_reg);
-  wire chunk_release = block_done & cur_valid_reg & cur_chunk_end_reg;
+  wire chunk_release = step & cur_valid_reg & cur_chunk_end_reg & (step_reg == REL_STEP[SK_SLOT_W-1:0]);
 
   wire [VF_W-1:0] v_entry = {
     slot_live,
@@ -269,6 +294,7 @@ module sk_seq_issue (
   reg [RING_AW-1:0] w_pass_reg[0:WX_STAGE];
   reg wt_half_reg;
   reg [SK_WT_AW-1:0] wt_row_reg;
+  reg st_last_row_reg;
   wire [CL_STAGE:0] v_live;
 
   generate
@@ -283,7 +309,10 @@ module sk_seq_issue (
         v_pipe_reg[s] <= {VF_W{1'b0}};
       end
       w_valid_reg <= {(WX_STAGE + 1) {1'b0}};
-      v_rel_reg   <= {SEQ_W{1'b0}};
+      v_rel_reg <= {SEQ_W{1'b0}};
+      v_near_seq_reg <= {SEQ_W{1'b0}};
+      st_last_row_reg <= 1'b0;
+      st_rel_reg <= {SEQ_W{1'b0}};
     end else begin
       v_pipe_reg[0] <= v_entry;
       for (s = 1; s <= CL_STAGE; s = s + 1) begin
@@ -292,8 +321,24 @@ module sk_seq_issue (
       w_valid_reg <= {w_valid_reg[WX_STAGE-1:0], step & next_valid_reg};
       if (start) begin
         v_rel_reg <= {SEQ_W{1'b0}};
-      end else if (v_pipe_reg[VB_STAGE][VF_REL]) begin
+      end else if (v_pipe_reg[0][VF_REL]) begin
         v_rel_reg <= v_rel_reg + 1'b1;
+      end
+
+      // A chunk's first block can start on vf_near, because its first V read
+      // comes after the last V write of its fill
+      if (start) begin
+        v_near_seq_reg <= {SEQ_W{1'b0}};
+      end else if (vf_near) begin
+        v_near_seq_reg <= v_near_seq_reg + 1'b1;
+      end
+
+      // A streamed half is free once its last row read has been presented
+      st_last_row_reg <= step & next_valid_reg & next_piece_end & (step_reg == LAST_STEP);
+      if (start) begin
+        st_rel_reg <= {SEQ_W{1'b0}};
+      end else if (st_last_row_reg) begin
+        st_rel_reg <= st_rel_reg + 1'b1;
       end
     end
   end
@@ -301,7 +346,7 @@ module sk_seq_issue (
   always @(posedge clk) begin
     w_row_reg[0]  <= step_reg;
     w_pass_reg[0] <= next_pass_reg[RING_AW-1:0];
-    wt_half_reg   <= next_wt_seq_reg[0];
+    wt_half_reg   <= stream ? next_st_seq_reg[0] : next_wt_seq_reg[0];
     wt_row_reg    <= {next_row_reg[SK_WT_AW-1:SK_SLOT_W], step_reg};
     for (t = 1; t <= WX_STAGE; t = t + 1) begin
       w_row_reg[t]  <= w_row_reg[t-1];
@@ -336,6 +381,7 @@ module sk_seq_issue (
   assign cl_pass        = cl_entry[VF_PASS+:RING_AW];
 
   assign v_rel_seq      = v_rel_reg;
+  assign st_rel_seq     = st_rel_reg;
   assign busy           = (|v_live) | (|w_valid_reg);
 
 endmodule

@@ -30,12 +30,13 @@ module sk_seq_pass (
     act_rel_seq,
     wt_rel_seq,
     v_rel_seq,
-    vf_done_seq,
     acc_done_ptr,
     issue_ptr,
     issue_ntiles,
     issue_nkb,
     issue_wt_seq,
+    stream_ptr,
+    stream_kb0,
     log_ptr,
     log_ty0,
     log_tx0,
@@ -122,12 +123,13 @@ module sk_seq_pass (
   output wire [SEQ_W-1:0] act_rel_seq;
   output wire [SEQ_W-1:0] wt_rel_seq;
   input wire [SEQ_W-1:0] v_rel_seq;
-  output wire [SEQ_W-1:0] vf_done_seq;
   input wire [PTR_W-1:0] acc_done_ptr;
   input wire [RING_AW-1:0] issue_ptr;
   output wire [3:0] issue_ntiles;
   output wire [SK_NKB_W-1:0] issue_nkb;
   output wire [SEQ_W-1:0] issue_wt_seq;
+  input wire [RING_AW-1:0] stream_ptr;
+  output wire [SK_KB_W-1:0] stream_kb0;
   input wire [RING_AW-1:0] log_ptr;
   output wire [SK_TILE_W-1:0] log_ty0;
   output wire [SK_TILE_W-1:0] log_tx0;
@@ -212,6 +214,7 @@ module sk_seq_pass (
   assign issue_ntiles = ring_ntiles[issue_ptr];
   assign issue_nkb    = ring_nkb[issue_ptr];
   assign issue_wt_seq = ring_wt_seq[issue_ptr];
+  assign stream_kb0   = ring_kb0[stream_ptr];
   assign log_ty0      = ring_ty0[log_ptr];
   assign log_tx0      = ring_tx0[log_ptr];
   assign log_ly       = ring_ly[log_ptr];
@@ -245,10 +248,10 @@ module sk_seq_pass (
   // V fills, one chunk after another
   // =========================================================================
   reg vf_valid_reg;
-  reg vf_busy_reg;
   reg [PTR_W-1:0] vf_ptr_reg;
   reg [SK_CB_W-1:0] vf_next_cb0_reg;
   reg [RING_AW-1:0] vf_pass_reg;
+  reg [RING_AW-1:0] vf_pass_next_reg;
   reg [SEQ_W-1:0] vf_seq_reg;
   reg [SEQ_W-1:0] vf_done_seq_reg;
   reg vf_act_half_reg;
@@ -268,19 +271,19 @@ module sk_seq_pass (
   wire [SEQ_W-1:0] act_filled = act_done_seq - act_rel_seq_reg;
   wire [SEQ_W-1:0] v_used = vf_seq_reg - v_rel_seq;
   wire vf_accept = vf_valid_reg & vf_ready;
+  // Up to two fills in flight, the older one ending its checks
+  wire [SEQ_W-1:0] vf_inflight = vf_seq_reg - vf_done_seq_reg;
   wire vf_raise = (vf_ptr_reg != walk_ptr_reg) & (vf_act_ahead < act_filled) & (v_used < 2'd2) &
-      ~vf_busy_reg;
+      (vf_inflight < 2'd2);
   wire [SK_CB_W-1:0] vf_cb_left = cfg_cb - vf_next_cb0_reg;
   wire vf_pass_end = (vf_cb_left <= SK_CHUNK_CB[SK_CB_W-1:0]);
 
-  assign vf_busy     = vf_busy_reg | vf_valid_reg;
-  assign vf_pass     = vf_pass_reg;
-  assign vf_done_seq = vf_done_seq_reg;
+  assign vf_busy = (vf_inflight != {SEQ_W{1'b0}}) | vf_valid_reg;
+  assign vf_pass = vf_pass_reg;
 
   always @(posedge clk) begin
     if (rst | clear) begin
       vf_valid_reg    <= 1'b0;
-      vf_busy_reg     <= 1'b0;
       vf_ptr_reg      <= {PTR_W{1'b0}};
       vf_next_cb0_reg <= {SK_CB_W{1'b0}};
       vf_seq_reg      <= {SEQ_W{1'b0}};
@@ -288,23 +291,25 @@ module sk_seq_pass (
     end else begin
       vf_valid_reg <= vf_valid_reg ? ~vf_ready : (go & vf_raise);
       if (vf_accept) begin
-        vf_busy_reg <= 1'b1;
-        vf_seq_reg  <= vf_seq_reg + 1'b1;
+        vf_seq_reg <= vf_seq_reg + 1'b1;
         if (vf_pass_end) begin
           vf_next_cb0_reg <= {SK_CB_W{1'b0}};
           vf_ptr_reg      <= vf_ptr_reg + 1'b1;
         end else begin
           vf_next_cb0_reg <= vf_next_cb0_reg + SK_CHUNK_CB[SK_CB_W-1:0];
         end
-      end else if (vf_done) begin
-        vf_busy_reg <= 1'b0;
       end
       if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (vf_accept) vf_pass_reg <= vf_slot;
+    if (vf_accept & ((vf_inflight == {SEQ_W{1'b0}}) | ((vf_inflight == 2'd1) & vf_done))) begin
+      vf_pass_reg <= vf_slot;
+    end else if (vf_done) begin
+      vf_pass_reg <= vf_pass_next_reg;
+    end
+    if (vf_accept) vf_pass_next_reg <= vf_slot;
   end
 
   // Command fields

@@ -182,6 +182,10 @@ module sk_top #(
   wire                              wf_half;
   wire [               SK_KB_W-1:0] wf_kb0;
   wire [              SK_NKB_W-1:0] wf_nkb;
+  wire [               SK_CB_W-1:0] wf_cb0;
+  wire [              SK_NCB_W-1:0] wf_ncb;
+  wire                              wf_rows;
+  wire                              wf_par;
   wire                              wf_done;
   wire                              wo_valid;
   wire                              wo_ready;
@@ -213,6 +217,7 @@ module sk_top #(
   wire [               SK_CB_W-1:0] vf_cb0;
   wire [                       3:0] vf_ncb;
   wire                              vf_done;
+  wire                              vf_near;
 
   // Accumulate issue: weight rows
   wire                              wt_rd_en;
@@ -430,6 +435,10 @@ module sk_top #(
       .wf_half           (wf_half),
       .wf_kb0            (wf_kb0),
       .wf_nkb            (wf_nkb),
+      .wf_cb0            (wf_cb0),
+      .wf_ncb            (wf_ncb),
+      .wf_rows           (wf_rows),
+      .wf_par            (wf_par),
       .wf_done           (wf_done),
       .wo_valid          (wo_valid),
       .wo_ready          (wo_ready),
@@ -459,6 +468,7 @@ module sk_top #(
       .vf_cb0            (vf_cb0),
       .vf_ncb            (vf_ncb),
       .vf_done           (vf_done),
+      .vf_near           (vf_near),
       .wt_rd_en          (wt_rd_en),
       .wt_rd_half        (wt_rd_half),
       .wt_rd_row         (wt_rd_row),
@@ -578,6 +588,10 @@ module sk_top #(
       .wf_half       (wf_half),
       .wf_kb0        (wf_kb0),
       .wf_nkb        (wf_nkb),
+      .wf_cb0        (wf_cb0),
+      .wf_ncb        (wf_ncb),
+      .wf_rows       (wf_rows),
+      .wf_par        (wf_par),
       .wf_done       (wf_done),
       .wo_valid      (wo_valid),
       .wo_ready      (wo_ready),
@@ -708,6 +722,7 @@ module sk_top #(
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),

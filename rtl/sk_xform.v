@@ -21,6 +21,7 @@ module sk_xform (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     act_rd_en,
     act_rd_half,
     act_rd_addr,
@@ -70,6 +71,7 @@ module sk_xform (
   input wire [SK_CB_W-1:0] vf_cb0;
   input wire [3:0] vf_ncb;
   output wire vf_done;
+  output wire vf_near;
 
   // Activation reads
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
@@ -122,6 +124,7 @@ module sk_xform (
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),

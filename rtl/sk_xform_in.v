@@ -21,6 +21,7 @@ module sk_xform_in (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     act_rd_en,
     act_rd_half,
     act_rd_addr,
@@ -62,7 +63,9 @@ module sk_xform_in (
 
   // Pipeline stages, counted from the issue counters
   localparam integer ST_GRID = 2;
-  localparam integer ST_WR = 8;
+  localparam integer ST_ACT = ST_GRID + 1;
+  localparam integer ST_WR = SK_VF_WR_LAT - 1;
+  localparam integer ST_NEAR = ST_WR - SK_VF_NEAR;
   localparam integer ST_VSUM = 10;
   localparam integer NSTAGE = ST_VSUM;
 
@@ -89,6 +92,7 @@ module sk_xform_in (
   input wire [SK_CB_W-1:0] vf_cb0;
   input wire [3:0] vf_ncb;
   output wire vf_done;
+  output wire vf_near;
 
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
   output wire act_rd_half;
@@ -113,7 +117,6 @@ module sk_xform_in (
   // =========================================================================
   // Command and window issue
   // =========================================================================
-  reg busy_reg;
   reg ready_reg;
   reg issue_reg;
   reg empty_reg;
@@ -133,6 +136,8 @@ module sk_xform_in (
 
   reg [NSTAGE:1] valid_pipe_reg;
   reg [NSTAGE:1] last_pipe_reg;
+  reg [ST_ACT:1] act_half_pipe_reg;
+  reg [ST_WR:1] v_half_pipe_reg;
   reg [NSTAGE*SK_SLOT_W-1:0] slot_pipe_reg;
   reg [ST_WR*CBL_W-1:0] cb_local_pipe_reg;
 
@@ -149,7 +154,6 @@ module sk_xform_in (
 
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg     <= 1'b0;
       ready_reg    <= 1'b0;
       issue_reg    <= 1'b0;
       empty_reg    <= 1'b0;
@@ -161,7 +165,6 @@ module sk_xform_in (
       empty_reg <= 1'b0;
 
       if (accept) begin
-        busy_reg     <= 1'b1;
         ready_reg    <= 1'b0;
         issue_reg    <= ~cmd_empty;
         empty_reg    <= cmd_empty;
@@ -183,12 +186,8 @@ module sk_xform_in (
           end
         end
 
-        if (chunk_end) begin
-          busy_reg  <= 1'b0;
-          ready_reg <= 1'b1;
-        end else begin
-          ready_reg <= ~busy_reg;
-        end
+        // The next fill is taken once the last window of this one is issued
+        ready_reg <= ~issue_reg | issue_last;
       end
     end
   end
@@ -211,11 +210,15 @@ module sk_xform_in (
     if (rst) begin
       valid_pipe_reg    <= {NSTAGE{1'b0}};
       last_pipe_reg     <= {NSTAGE{1'b0}};
+      act_half_pipe_reg <= {ST_ACT{1'b0}};
+      v_half_pipe_reg   <= {ST_WR{1'b0}};
       slot_pipe_reg     <= {NSTAGE * SK_SLOT_W{1'b0}};
       cb_local_pipe_reg <= {ST_WR * CBL_W{1'b0}};
     end else begin
       valid_pipe_reg    <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
       last_pipe_reg     <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
+      act_half_pipe_reg <= {act_half_pipe_reg[ST_ACT-1:1], act_half_reg};
+      v_half_pipe_reg   <= {v_half_pipe_reg[ST_WR-1:1], v_half_reg};
       slot_pipe_reg     <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
       cb_local_pipe_reg <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
     end
@@ -349,7 +352,7 @@ module sk_xform_in (
   end
 
   assign act_rd_en   = act_rd_en_reg;
-  assign act_rd_half = act_half_reg;
+  assign act_rd_half = act_half_pipe_reg[ST_ACT];
   assign act_rd_addr = act_rd_addr_reg;
 
   // =========================================================================
@@ -523,7 +526,7 @@ module sk_xform_in (
   end
 
   assign vb_wr_en = valid_pipe_reg[ST_WR];
-  assign vb_wr_half = v_half_reg;
+  assign vb_wr_half = v_half_pipe_reg[ST_WR];
   assign vb_wr_addr = {
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W], slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W]
   };
@@ -615,6 +618,7 @@ module sk_xform_in (
   end
 
   assign vf_done         = vf_done_reg;
+  assign vf_near         = last_pipe_reg[ST_NEAR];
   assign xf_err_valid    = xf_err_valid_reg;
   assign xf_err_slot     = xf_err_slot_reg;
   assign xf_err_syndrome = xf_err_syndrome_reg;

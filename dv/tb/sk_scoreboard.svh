@@ -16,8 +16,8 @@ import "DPI-C" function int sk_model_layer_dpi(
 
 // DPI open arrays in this simulator take only fixed-size arrays, so the model
 // operands are staged in these buffers and the model reads a prefix of each.
-localparam int unsigned ModelTensorBytes = 1 << 20;
-localparam int unsigned ModelWeightBytes = 1 << 20;
+localparam int unsigned ModelTensorBytes = 1 << 22;
+localparam int unsigned ModelWeightBytes = 1 << 23;
 localparam int unsigned ModelParamBytes = 1 << 16;
 
 byte unsigned model_in[ModelTensorBytes];

@@ -13,6 +13,7 @@ package sk_tb_pkg;
   `include "sk_scoreboard.svh"
   `include "sk_fault.svh"
   `include "sk_env.svh"
+  `include "sk_tests_one.svh"
   `include "sk_tests.svh"
 
 endpackage

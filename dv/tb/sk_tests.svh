@@ -24,6 +24,7 @@ class sk_tests;
       "dense_target":  dense_target();
       "reset_mid":     reset_mid();
       "act_fill_rate": act_fill_rate();
+      "one_layer":     sk_tests_one::one_layer(this);
       "":              sk_report::fail("no test given with +TEST");
       default: begin
         bit found;
@@ -435,24 +436,17 @@ class sk_tests;
         result = sk_reg::result_bad_stride;
       end
       26: begin
-        name = "C 513";
-        c = 513;
-        words[sk_reg::desc_in_pix_stride] = 513;
-        words[sk_reg::desc_in_row_stride] = 513 * base.w;
-        result = sk_reg::result_unsupported;
-      end
-      27: begin
         name = "OP 2 with dense weights";
         op = 2;
         wfmt = sk_reg::wfmt_dense;
         result = env.sparse ? sk_reg::result_bad_format : sk_reg::result_unsupported;
       end
-      28: begin
+      27: begin
         name = "descriptor read with SLVERR";
         bus_error = 2'b10;
         result = sk_reg::result_desc_bus_error;
       end
-      29: begin
+      28: begin
         name = "descriptor read with DECERR";
         bus_error = 2'b11;
         result = sk_reg::result_desc_bus_error;

@@ -23,6 +23,10 @@ module sk_seq_chk (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done,
     wo_valid,
     wo_ready,
@@ -106,6 +110,10 @@ module sk_seq_chk (
   input logic wf_half;
   input logic [SK_KB_W-1:0] wf_kb0;
   input logic [SK_NKB_W-1:0] wf_nkb;
+  input logic [SK_CB_W-1:0] wf_cb0;
+  input logic [SK_NCB_W-1:0] wf_ncb;
+  input logic wf_rows;
+  input logic wf_par;
   input logic wf_done;
   input logic wo_valid;
   input logic wo_ready;
@@ -175,22 +183,20 @@ module sk_seq_chk (
   logic stopped;
   logic [CNT_W-1:0] af_count;
   logic [CNT_W-1:0] wf_count;
+  logic [CNT_W-1:0] kg_count;
+  logic [CNT_W-1:0] st_count;
   logic [CNT_W-1:0] vf_pass_count;
   logic [CNT_W-1:0] dr_count;
   logic [CNT_W-1:0] commit_count;
   logic [CNT_W-1:0] wo_count;
   logic [CNT_W-1:0] read_count;
   logic [CNT_W-1:0] retire_count;
-  logic vf_busy;
-  logic vf_fill_half;
-  logic [1:0] v_filled;
+  logic [1:0] vf_open;
   logic [1:0] acc_held;
   logic dr_busy;
   logic dr_half;
   logic [CNT_W-1:0] af_done_count;
   logic [CNT_W-1:0] wf_done_count;
-  logic [3:0] v_ncb[2];
-  logic [3:0] v_ntiles[2];
 
   // A drain that ends before any stop cause of its job commits its pass
   wire commit = dr_done && !stopped && !cause;
@@ -209,6 +215,8 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      kg_count      <= '0;
+      st_count      <= '0;
       vf_pass_count <= '0;
       dr_count      <= '0;
       commit_count  <= '0;
@@ -217,9 +225,7 @@ module sk_seq_chk (
       retire_count  <= '0;
       af_done_count <= '0;
       wf_done_count <= '0;
-      vf_busy       <= 1'b0;
-      vf_fill_half  <= 1'b0;
-      v_filled      <= 2'b00;
+      vf_open       <= 2'd0;
       acc_held      <= 2'b00;
       dr_busy       <= 1'b0;
       dr_half       <= 1'b0;
@@ -228,6 +234,8 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      kg_count      <= '0;
+      st_count      <= '0;
       vf_pass_count <= '0;
       dr_count      <= '0;
       commit_count  <= '0;
@@ -236,13 +244,14 @@ module sk_seq_chk (
       retire_count  <= '0;
       af_done_count <= '0;
       wf_done_count <= '0;
-      v_filled      <= 2'b00;
       acc_held      <= 2'b00;
     end else begin
       if (done_valid) job_active <= 1'b0;
       if (job_active && cause) stopped <= 1'b1;
       if (af_hs) af_count <= af_count + 1;
       if (wf_hs) wf_count <= wf_count + 1;
+      if (wf_hs && wf_par) kg_count <= kg_count + 1;
+      if (wf_hs && !wf_par) st_count <= st_count + 1;
       if (af_done) af_done_count <= af_done_count + 1;
       if (wf_done) wf_done_count <= wf_done_count + 1;
       if (commit) commit_count <= commit_count + 1;
@@ -250,17 +259,8 @@ module sk_seq_chk (
       if (wo_read_done) read_count <= read_count + 1;
       if (wo_retired) retire_count <= retire_count + 1;
 
-      if (vf_hs) begin
-        vf_busy             <= 1'b1;
-        vf_fill_half        <= vf_v_half;
-        v_filled[vf_v_half] <= 1'b0;
-        v_ncb[vf_v_half]    <= vf_ncb;
-        v_ntiles[vf_v_half] <= vf_ntiles;
-        if (vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
-      end else if (vf_done) begin
-        vf_busy                <= 1'b0;
-        v_filled[vf_fill_half] <= 1'b1;
-      end
+      vf_open <= vf_open + 2'(vf_hs) - 2'(vf_done);
+      if (vf_hs && vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
 
       if (dr_hs) begin
         dr_busy  <= 1'b1;
@@ -318,7 +318,7 @@ module sk_seq_chk (
 
   a_wf_stable :
   assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> !wf_valid || $stable(
-      {wf_half, wf_kb0, wf_nkb}
+      {wf_half, wf_kb0, wf_nkb, wf_cb0, wf_ncb, wf_rows, wf_par}
   ));
 
   a_vf_hold :
@@ -339,8 +339,15 @@ module sk_seq_chk (
   a_af_alternate :
   assert property (@(posedge clk) disable iff (rst) af_hs |-> af_half == af_count[0]);
 
+  // K-group fills and streamed row fills each alternate their own halves
   a_wf_alternate :
-  assert property (@(posedge clk) disable iff (rst) wf_hs |-> wf_half == wf_count[0]);
+  assert property (@(posedge clk) disable iff (rst)
+    wf_hs |-> wf_half == (wf_par ? kg_count[0] : st_count[0]));
+
+  a_wf_kind :
+  assert property (@(posedge clk) disable iff (rst)
+    wf_valid |-> (wf_rows || wf_par) && (wf_par || wf_nkb == 1) &&
+      (!wf_rows || (wf_ncb != '0 && wf_ncb <= SK_CB_HALF)));
 
   a_af_done :
   assert property (@(posedge clk) disable iff (rst) af_done |-> af_done_count < af_count);
@@ -348,8 +355,12 @@ module sk_seq_chk (
   a_wf_done :
   assert property (@(posedge clk) disable iff (rst) wf_done |-> wf_done_count < wf_count);
 
-  a_vf_one :
-  assert property (@(posedge clk) disable iff (rst) vf_hs |-> !vf_busy);
+  // A V fill can be taken while the one before it ends its checks
+  a_vf_two :
+  assert property (@(posedge clk) disable iff (rst) vf_hs |-> vf_open < 2'd2);
+
+  a_vf_done :
+  assert property (@(posedge clk) disable iff (rst) vf_done |-> vf_open != 2'd0);
 
   a_dr_one :
   assert property (@(posedge clk) disable iff (rst) dr_hs |-> !dr_busy);
@@ -367,16 +378,8 @@ module sk_seq_chk (
   // =========================================================================
   // Pass pipeline
   // =========================================================================
-  // No V fill into a half the accumulate still reads, and no read of a half
-  // before its fill has ended
-  a_v_fill_excl :
-  assert property (@(posedge clk) disable iff (rst)
-    vb_rd_en |-> !(vf_busy && vb_rd_half == vf_fill_half) && v_filled[vb_rd_half]);
-
-  a_v_addr :
-  assert property (@(posedge clk) disable iff (rst)
-    vb_rd_en |-> {1'b0, vb_rd_addr[5:3]} < v_ncb[vb_rd_half] &&
-      {1'b0, vb_rd_addr[2:0]} < v_ntiles[vb_rd_half]);
+  // The order of V fills and reads on each half is checked word by word in
+  // the scratchpad checker.
 
   // No accumulate into a half whose pass has not committed
   a_acc_committed :
@@ -481,6 +484,10 @@ bind sk_seq sk_seq_chk u_seq_chk (
     .wf_half       (wf_half),
     .wf_kb0        (wf_kb0),
     .wf_nkb        (wf_nkb),
+    .wf_cb0        (wf_cb0),
+    .wf_ncb        (wf_ncb),
+    .wf_rows       (wf_rows),
+    .wf_par        (wf_par),
     .wf_done       (wf_done),
     .wo_valid      (wo_valid),
     .wo_ready      (wo_ready),

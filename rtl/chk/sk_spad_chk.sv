@@ -10,8 +10,10 @@ module sk_spad_chk (
     act_rd_half,
     vb_wr_en,
     vb_wr_half,
+    vb_wr_addr,
     vb_rd_en,
     vb_rd_half,
+    vb_rd_addr,
     wt_wr_en,
     wt_wr_half,
     wt_rd_en,
@@ -49,8 +51,10 @@ module sk_spad_chk (
   input logic act_rd_half;
   input logic vb_wr_en;
   input logic vb_wr_half;
+  input logic [SK_VB_AW-1:0] vb_wr_addr;
   input logic vb_rd_en;
   input logic vb_rd_half;
+  input logic [SK_VB_AW-1:0] vb_rd_addr;
   input logic wt_wr_en;
   input logic wt_wr_half;
   input logic wt_rd_en;
@@ -85,6 +89,32 @@ module sk_spad_chk (
   a_vb_half :
   assert property (@(posedge clk) disable iff (rst)
     vb_wr_en && vb_rd_en |-> vb_wr_half != vb_rd_half);
+
+  // A V fill writes a half between the reads of two chunks. The first write
+  // after a read of the half starts a new chunk's words, and every read
+  // must find its word written since then, so a read of the old chunk after
+  // that point or a read ahead of its word's write fails here.
+  logic [(1<<SK_VB_AW)-1:0] vb_written[2];
+  logic [1:0] vb_read_since;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      vb_written[0] <= '0;
+      vb_written[1] <= '0;
+      vb_read_since <= 2'b11;
+    end else begin
+      if (vb_wr_en) begin
+        if (vb_read_since[vb_wr_half]) vb_written[vb_wr_half] <= '0;
+        vb_written[vb_wr_half][vb_wr_addr] <= 1'b1;
+        vb_read_since[vb_wr_half] <= 1'b0;
+      end
+      if (vb_rd_en) vb_read_since[vb_rd_half] <= 1'b1;
+    end
+  end
+
+  a_vb_written :
+  assert property (@(posedge clk) disable iff (rst)
+    vb_rd_en |-> vb_written[vb_rd_half][vb_rd_addr]);
 
   a_wt_half :
   assert property (@(posedge clk) disable iff (rst)
@@ -162,8 +192,10 @@ bind sk_spad sk_spad_chk u_chk (
     .act_rd_half   (act_rd_half),
     .vb_wr_en      (vb_wr_en),
     .vb_wr_half    (vb_wr_half),
+    .vb_wr_addr    (vb_wr_addr),
     .vb_rd_en      (vb_rd_en),
     .vb_rd_half    (vb_rd_half),
+    .vb_rd_addr    (vb_rd_addr),
     .wt_wr_en      (wt_wr_en),
     .wt_wr_half    (wt_wr_half),
     .wt_rd_en      (wt_rd_en),

@@ -62,37 +62,48 @@ module sk_xform_chk (
   input logic [SK_KIND_W-1:0] xf_err_kind;
 
   // =========================================================================
-  // Command in progress
+  // Commands in flight
   // =========================================================================
-  logic       busy;
-  logic       act_half;
-  logic       v_half;
-  logic [3:0] ntiles;
-  logic [3:0] ncb;
-  logic [7:0] writes;
+  // The next fill is taken once the windows of the last one are issued, so
+  // several can be in flight. Writes go to the oldest command that still
+  // expects writes, and each vf_done ends the oldest command.
+  localparam int QD = 4;
+
+  logic [1:0] head;
+  logic [1:0] wr_ptr;
+  logic [2:0] open;
+  logic       act_half [QD];
+  logic       v_half   [QD];
+  logic [3:0] ntiles   [QD];
+  logic [3:0] ncb      [QD];
+  logic [7:0] expect_w [QD];
+  logic [7:0] writes   [QD];
 
   wire        accept = vf_valid & vf_ready;
-  wire  [7:0] writes_now = writes + {7'd0, vb_wr_en};
-  wire  [7:0] writes_expect = ntiles * ncb;
+  wire  [1:0] tail = head + open[1:0];
+  wire  [7:0] writes_now = writes[head] + {7'd0, vb_wr_en && wr_ptr == head};
+  wire  [7:0] writes_expect = expect_w[head];
+  wire        busy = open != 3'd0;
+  wire        wr_open = (wr_ptr - head) < open[1:0] || open == 3'(QD);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      busy   <= 1'b0;
-      writes <= 8'd0;
+      head   <= '0;
+      wr_ptr <= '0;
+      open   <= '0;
     end else begin
       if (accept) begin
-        busy     <= 1'b1;
-        act_half <= vf_act_half;
-        v_half   <= vf_v_half;
-        ntiles   <= vf_ntiles;
-        ncb      <= vf_ncb;
-        writes   <= 8'd0;
-      end else begin
-        writes <= writes_now;
-        if (vf_done) begin
-          busy <= 1'b0;
-        end
+        act_half[tail] <= vf_act_half;
+        v_half[tail]   <= vf_v_half;
+        ntiles[tail]   <= vf_ntiles;
+        ncb[tail]      <= vf_ncb;
+        expect_w[tail] <= vf_ntiles * vf_ncb;
+        writes[tail]   <= 8'd0;
       end
+      if (vb_wr_en) writes[wr_ptr] <= writes[wr_ptr] + 8'd1;
+      if (wr_open && (writes[wr_ptr] + {7'd0, vb_wr_en}) >= expect_w[wr_ptr]) wr_ptr <= wr_ptr + 2'd1;
+      if (vf_done) head <= head + 2'd1;
+      open <= open + 3'(accept) - 3'(vf_done);
     end
   end
 
@@ -113,8 +124,8 @@ module sk_xform_chk (
   // =========================================================================
   // V fill command
   // =========================================================================
-  a_ready_idle :
-  assert property (@(posedge clk) disable iff (rst) vf_ready |-> !busy || vf_done);
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (rst) accept |-> open < 3'(QD));
 
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst) vf_valid && !vf_ready |=> vf_valid);
@@ -148,14 +159,16 @@ module sk_xform_chk (
   // RAM requests
   // =========================================================================
   a_read_in_cmd :
-  assert property (@(posedge clk) disable iff (rst) |act_rd_en |-> busy && act_rd_half == act_half);
+  assert property (@(posedge clk) disable iff (rst)
+    |act_rd_en |-> busy && (act_rd_half == act_half[head] || act_rd_half == act_half[head+2'd1]));
 
   a_write_in_cmd :
-  assert property (@(posedge clk) disable iff (rst) vb_wr_en |-> busy && vb_wr_half == v_half);
+  assert property (@(posedge clk) disable iff (rst)
+    vb_wr_en |-> wr_open && vb_wr_half == v_half[wr_ptr]);
 
   a_write_addr :
   assert property (@(posedge clk) disable iff (rst)
-    vb_wr_en |-> {1'b0, vb_wr_addr[2:0]} < ntiles && {1'b0, vb_wr_addr[5:3]} < ncb);
+    vb_wr_en |-> {1'b0, vb_wr_addr[2:0]} < ntiles[wr_ptr] && {1'b0, vb_wr_addr[5:3]} < ncb[wr_ptr]);
 
   // =========================================================================
   // Weight rows and fault reports

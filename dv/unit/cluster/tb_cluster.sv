@@ -834,8 +834,8 @@ module tb_cluster;
     plan_pass(2, 1, SK_SLOTS, 1'b0, 0, "same word every 8 cycles");
     plan_pass(3, SK_NKB_MAX, 3, 1'b0, 0, "full k-group, 3 tiles");
     plan_other(CASE_STREAMS, 30, "random streams");
-    plan_pass(SK_CB_MAX_RUN, 1, SK_SLOTS, 1'b0, 0, "64 cbs");
-    plan_pass(SK_CB_MAX_RUN, 1, SK_SLOTS, 1'b1, 0, "64 cbs at full scale, checksum lane wraps");
+    plan_pass(SK_CB_MAX, 1, SK_SLOTS, 1'b0, 0, "256 cbs");
+    plan_pass(SK_CB_MAX, 1, SK_SLOTS, 1'b1, 0, "256 cbs at full scale, checksum lane wraps");
     plan_pass(8, SK_NKB_MAX, SK_SLOTS, 1'b0, 30, "8 cbs by 8 kbs with pauses");
     plan_other(CASE_RESET, 0, "reset in mid-traffic");
 

@@ -59,6 +59,7 @@ module tb_xform;
   logic [SK_CB_W-1:0] vf_cb0;
   logic [3:0] vf_ncb;
   wire vf_done;
+  wire vf_near;
 
   wire [SK_ACT_BANKS-1:0] act_rd_en;
   wire act_rd_half;
@@ -104,6 +105,7 @@ module tb_xform;
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
@@ -187,6 +189,7 @@ module tb_xform;
   longint cycle;
   longint accept_cycle;
   longint done_cycle;
+  longint near_cycle;
   longint first_write_cycle;
   longint last_write_cycle;
   int writes_seen;
@@ -213,6 +216,9 @@ module tb_xform;
       if (vf_done) begin
         done_count++;
         done_cycle = cycle;
+      end
+      if (vf_near) begin
+        near_cycle = cycle;
       end
     end
   end
@@ -310,7 +316,7 @@ module tb_xform;
       0: lay_cb = rand_range(1, 4);
       1: lay_cb = rand_range(5, 16);
       2: lay_cb = rand_range(17, 40);
-      default: lay_cb = rand_range(41, SK_CB_MAX_RUN);
+      default: lay_cb = rand_range(41, SK_CB_MAX);
     endcase
     for (int s = 0; s < SHAPES; s++) begin
       if (lay_cb <= SHAPE_CB[s]) allowed.push_back(s);
@@ -625,6 +631,11 @@ module tb_xform;
           last_write_cycle - first_write_cycle + 1
           ));
     check(done_cycle > last_write_cycle, "vf_done after the last V write");
+    check(last_write_cycle - near_cycle == longint'(SK_VF_NEAR), $sformatf(
+          "vf_near %0d cycles before the last V write, expected %0d",
+          last_write_cycle - near_cycle,
+          SK_VF_NEAR
+          ));
     fill_latency = int'(done_cycle - accept_cycle) - c.ncb * c.ntiles;
   endtask
 

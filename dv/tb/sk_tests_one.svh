@@ -1,0 +1,72 @@
+// ---------------------------------------------------------------------------
+// sk_tests_one.svh : one layer sized from plusargs
+// ---------------------------------------------------------------------------
+typedef class sk_tests;
+
+class sk_tests_one;
+
+  // -------------------------------------------------------------------------
+  // one_layer
+  // -------------------------------------------------------------------------
+  // Runs one packed 3x3 layer, checks it against the model and prints its
+  // cycle counts. +H +W +C +K +PAD size it, +RLAT and +WLAT set the memory
+  // latencies and +BP=1 adds backpressure.
+  static task one_layer(sk_tests tests);
+    sk_env           env = tests.env;
+    sk_layer         layer = new("one");
+    sk_layer         jobs                [$];
+    int unsigned     pad = 1;
+    int unsigned     backpressure = 0;
+    int unsigned     job_cycles;
+    int unsigned     busy_cycles;
+    longint unsigned ideal;
+
+    if (env.sparse) begin
+      sk_report::fail("one_layer needs the dense build");
+      return;
+    end
+
+    layer.h = 14;
+    layer.w = 14;
+    layer.c = 64;
+    layer.k = 64;
+    env.mem.read_latency  = 40;
+    env.mem.write_latency = 40;
+    void'($value$plusargs("H=%d", layer.h));
+    void'($value$plusargs("W=%d", layer.w));
+    void'($value$plusargs("C=%d", layer.c));
+    void'($value$plusargs("K=%d", layer.k));
+    void'($value$plusargs("PAD=%d", pad));
+    void'($value$plusargs("RLAT=%d", env.mem.read_latency));
+    void'($value$plusargs("WLAT=%d", env.mem.write_latency));
+    void'($value$plusargs("BP=%d", backpressure));
+    if (backpressure != 0) env.mem.set_backpressure(50, 95);
+
+    layer.op            = (pad != 0) ? 2'd1 : 2'd0;
+    layer.relu          = 1'($urandom_range(0, 1));
+    layer.irq_on_done   = 1;
+    layer.in_pix_slack  = 0;
+    layer.in_row_slack  = 0;
+    layer.out_pix_slack = 0;
+    layer.out_row_slack = 0;
+    layer.build();
+    env.load(layer);
+    sk_report::note(layer.describe());
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+    jobs.push_back(layer);
+    tests.run_jobs(jobs, 2);
+
+    // busy cycles of a layer without partial sub-blocks
+    ideal = ((longint'(layer.ho) + 1) / 2) * ((longint'(layer.wo) + 1) / 2)
+          * longint'(layer.kb_count) * longint'(layer.cb_count);
+    env.read(sk_reg::job_cycles, job_cycles);
+    env.read(sk_reg::busy_cycles, busy_cycles);
+    $display("MEASURE one_layer %0dx%0dx%0d to %0d pad %0d, latency %0d/%0d: job cycles %0d, busy cycles %0d, ideal %0d",
+             layer.h, layer.w, layer.c, layer.k, pad, env.mem.read_latency,
+             env.mem.write_latency, job_cycles, busy_cycles, ideal);
+    $display("MEASURE one_layer utilization %0.1f%% (busy over job cycles)",
+             (job_cycles == 0) ? 0.0 : 100.0 * busy_cycles / job_cycles);
+    sk_report::check(job_cycles != 0, "JOB_CYCLES is zero");
+  endtask
+
+endclass

@@ -19,8 +19,9 @@ and one level interrupt reports completion and errors.
 - Dense 3x3 layers, pad 0 or 1, bit-exact against direct convolution, with
   per-channel bias, int32 multiplier, shift with half-up rounding, ReLU and
   int8 saturation.
-- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 512, K from 1 to
-  4,096, byte-granular NHWC addresses and strides.
+- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 2,048, K from 1 to
+  4,096, byte-granular NHWC addresses and strides. Above C = 512 the weight
+  rows of each pass stream through the weight store.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
