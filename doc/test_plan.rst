@@ -108,6 +108,12 @@ BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight block) pair
 takes the arrays for exactly one cycle. Backpressure is on in every one of them
 except the rate tests, whose memory never stalls, as in dense_target.
 
+``one_layer`` runs a single packed layer whose H, W, C, K, pad and memory
+latencies come from plusargs (``+H= +W= +C= +K= +PAD= +RLAT= +WLAT=``, and
+``+BP=1`` for backpressure). It checks the output against the model and
+prints the job and busy cycles. It is a measuring aid and is not part of
+``make test``.
+
 2.4 Mutants
 -----------
 
