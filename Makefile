@@ -29,7 +29,9 @@ VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-ass
 # Top-level tests: name and seed; seeds have readable names in dv/tb
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
-              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors
+              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
+              deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
+              rate_c256 rate_c512 rate_c2048
 
 .PHONY: all lint elab test test-unit test-model test-top clean
 
@@ -66,7 +68,7 @@ $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(DENSE_F)
 	  -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(MODEL_C) -o V$(TB_TOP)
 
 test-top: $(TB_BIN)
-	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)

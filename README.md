@@ -42,6 +42,12 @@ Measured results are filled in by the runs named beside them.
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,655 cycles) | `make test` (`dense_target`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
+| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.7% (209,830 cycles) | `make test` (`rate_c256`) |
+| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,329 cycles) | `make test` (`rate_c512`) |
+| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,420 cycles) | `make test` (`rate_c2048`) |
+
+The requirements set no utilization target for the three deeper layers. The
+known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
 
@@ -76,9 +82,13 @@ installs the Python packages, checks the tools and runs the test command:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
-| `test` | Reference model against onnxruntime, unit tests, top-level tests |
+| `test` | Reference model against onnxruntime, unit tests, top-level tests (`JOBS` runs in parallel, all cores by default) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI) |
+
+The top-level testbench simulates about 10,000 clock cycles per second on one
+core, so `make test` runs its top-level tests side by side. The longest run,
+`rate_c2048` (650,000 cycles), takes about a minute on its own.
 
 ## Documents
 
