@@ -103,10 +103,12 @@ rate_c256, rate_c512, rate_c2048       Utilization of 28x28x256 to 256, 14x14x51
                                        latency 40 cycles, printed as information
 =====================================  ===============================================
 
-Every job of the tests from deep_channels to rate_c2048 also checks that
-BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight block) pair
-takes the arrays for exactly one cycle. Backpressure is on in every one of them
-except the rate tests, whose memory never stalls, as in dense_target.
+The tests from deep_channels to rate_c2048 run their jobs one at a time,
+except wide_random, which keeps a ring full. Each of those single jobs also
+checks that BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight
+block) pair takes the arrays for exactly one cycle. Backpressure is on in every
+one of these tests except the rate tests, whose memory never stalls, as in
+dense_target.
 
 ``one_layer`` runs a single packed layer whose H, W, C, K, pad and memory
 latencies come from plusargs (``+H= +W= +C= +K= +PAD= +RLAT= +WLAT=``, and
