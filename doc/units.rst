@@ -76,7 +76,11 @@ position of a tile in its sub-block is its slot (0 to 7).
 
 A pass is one sub-block times one k-group, summed over all cbs. It is the unit
 of commit and retry. A chunk is up to 8 consecutive cbs of a pass. Its V
-values fill one V half.
+values fill one V half. A pass has n = ceil(CB / 8) chunks, whose sizes differ
+by at most one cb. With q = floor(CB / n) and r = CB - n q, the first r chunks
+hold q + 1 cbs and the others q (CB = 33 gives 7, 7, 7, 6 and 6). Chunks of
+equal size let the V fill of each chunk run under the array work of the one
+before it (section 4.9).
 
 2.2 Loop nest
 -------------
@@ -364,9 +368,11 @@ them apart by timing alone:
   fill at the earliest. Its first read then comes two cycles after the fill's
   last write (SK_SPAD_WR_LAT).
 
-With one kb per k-group a chunk keeps the arrays busy for 64 cycles and its
-fill also takes 64 cycles, so these two rules let the fill of every chunk run
-under the array work of the chunk before it.
+With one kb per k-group a chunk of 8 cbs keeps the arrays busy for 64 cycles
+and its fill also takes 64 cycles, so these two rules let the fill of every
+chunk run under the array work of the chunk before it. Where the chunks of a
+pass differ in size, the first chunk of the next pass is one cb larger than
+the last chunk before it, which costs about 8 cycles per pass.
 
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------

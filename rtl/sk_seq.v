@@ -458,6 +458,8 @@ module sk_seq (
   wire [          1:0] side_h_log;
   wire                 one_kgroup;
   wire                 stream;
+  wire [          3:0] chunk_cb;
+  wire [          4:0] chunk_big;
 
   sk_seq_cfg u_cfg (
       .clk          (clk),
@@ -493,7 +495,9 @@ module sk_seq (
       .side_w_log   (side_w_log),
       .side_h_log   (side_h_log),
       .one_kgroup   (one_kgroup),
-      .stream       (stream)
+      .stream       (stream),
+      .chunk_cb     (chunk_cb),
+      .chunk_big    (chunk_big)
   );
 
   // =========================================================================
@@ -638,6 +642,8 @@ module sk_seq (
       .flush_next   (flush_next),
       .commit_en    (commit_en),
       .cfg_cb       (cfg_cb),
+      .cfg_chunk_cb (chunk_cb),
+      .cfg_chunk_big(chunk_big),
       .push_valid   (push_valid),
       .push_ready   (push_ready),
       .push_ty0     (push_ty0),
@@ -724,6 +730,8 @@ module sk_seq (
       .start         (job_start),
       .halt          (~go),
       .cfg_cb        (cfg_cb),
+      .cfg_chunk_cb  (chunk_cb),
+      .cfg_chunk_big (chunk_big),
       .stream        (stream),
       .walk_ptr      (walk_ptr),
       .walk_done     (walk_done),

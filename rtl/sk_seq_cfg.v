@@ -35,7 +35,9 @@ module sk_seq_cfg (
     side_w_log,
     side_h_log,
     one_kgroup,
-    stream
+    stream,
+    chunk_cb,
+    chunk_big
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -86,6 +88,8 @@ module sk_seq_cfg (
   output wire [1:0] side_h_log;
   output wire one_kgroup;
   output wire stream;
+  output wire [3:0] chunk_cb;
+  output wire [4:0] chunk_big;
 
   // =========================================================================
   // Descriptor capture
@@ -279,6 +283,57 @@ module sk_seq_cfg (
   end
 
   // =========================================================================
+  // Chunk sizes
+  // =========================================================================
+  // The ceil(CB / 8) chunks of a pass differ by at most one cb: chunk_big
+  // chunks of chunk_cb + 1 cbs come first, then chunks of chunk_cb. Equal
+  // chunks let each V fill run under the array work of the chunk before.
+  // chunk_cb = floor(CB / n) is the largest m of 1 to 8 with m x n <= CB.
+  reg     [                    5:0] chunks_reg;
+  reg     [                    3:0] chunk_cb_reg;
+  reg     [                    4:0] chunk_used_reg;
+  reg     [                    4:0] chunk_big_reg;
+  reg     [                    3:0] quotient;
+  reg     [                    4:0] quotient_used;
+  integer                           n;
+
+  wire    [            SK_CB_W-1:0] chunks_wide = {{(SK_CB_W - 6) {1'b0}}, chunks_reg};
+  wire    [SK_CHUNK_CB*SK_CB_W-1:0] multiples;
+
+  genvar m;
+  generate
+    for (m = 1; m <= SK_CHUNK_CB; m = m + 1) begin : g_multiple
+      localparam [3:0] FACTOR = m;
+      assign multiples[(m-1)*SK_CB_W+:SK_CB_W] = chunks_wide * FACTOR;
+    end
+  endgenerate
+
+  always @(*) begin
+    quotient      = 4'd1;
+    quotient_used = chunks_wide[4:0];
+    for (n = 2; n <= SK_CHUNK_CB; n = n + 1) begin
+      if (multiples[(n-1)*SK_CB_W+:SK_CB_W] <= cb_reg) begin
+        quotient      = n[3:0];
+        quotient_used = multiples[(n-1)*SK_CB_W+:5];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chunks_reg     <= 6'd0;
+      chunk_cb_reg   <= 4'd0;
+      chunk_used_reg <= 5'd0;
+      chunk_big_reg  <= 5'd0;
+    end else begin
+      chunks_reg     <= cb_reg[SK_CB_W-1:3] + {5'd0, |cb_reg[2:0]};
+      chunk_cb_reg   <= quotient;
+      chunk_used_reg <= quotient_used;
+      chunk_big_reg  <= cb_reg[4:0] - chunk_used_reg;
+    end
+  end
+
+  // =========================================================================
   // Outputs
   // =========================================================================
   assign cfg_pad       = pad_reg;
@@ -310,5 +365,7 @@ module sk_seq_cfg (
   assign side_h_log    = h_log_reg;
   assign one_kgroup    = one_kgroup_reg;
   assign stream        = stream_reg;
+  assign chunk_cb      = chunk_cb_reg;
+  assign chunk_big     = chunk_big_reg;
 
 endmodule

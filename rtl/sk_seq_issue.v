@@ -7,6 +7,8 @@ module sk_seq_issue (
     start,
     halt,
     cfg_cb,
+    cfg_chunk_cb,
+    cfg_chunk_big,
     stream,
     walk_ptr,
     walk_done,
@@ -84,6 +86,8 @@ module sk_seq_issue (
   input wire start;
   input wire halt;
   input wire [SK_CB_W-1:0] cfg_cb;
+  input wire [3:0] cfg_chunk_cb;
+  input wire [4:0] cfg_chunk_big;
   input wire stream;
   input wire [PTR_W-1:0] walk_ptr;
   input wire walk_done;
@@ -130,6 +134,8 @@ module sk_seq_issue (
   reg next_valid_reg;
   reg [PTR_W-1:0] next_pass_reg;
   reg [SK_CB_W-1:0] next_cb_reg;
+  reg [CB_LOCAL_W-1:0] next_cb_local_reg;
+  reg [4:0] next_chunk_reg;
   reg [KB_LOCAL_W-1:0] next_kb_local_reg;
   reg [SK_WT_AW-1:0] next_row_reg;
   reg [SK_WT_AW-1:0] next_cb_row_reg;
@@ -160,7 +166,9 @@ module sk_seq_issue (
   wire next_kb_end = ({1'b0, next_kb_local_reg} + 1'b1 == next_nkb_reg);
   wire next_cb_end = (next_cb_inc == cfg_cb);
   wire next_pass_end = next_kb_end & next_cb_end;
-  wire next_chunk_end = next_kb_end & (next_cb_end | (next_cb_reg[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b1}}));
+  wire [3:0] next_chunk_ncb = cfg_chunk_cb + {3'd0, next_chunk_reg < cfg_chunk_big};
+  wire next_chunk_cb_last = ({1'b0, next_cb_local_reg} + 1'b1 == next_chunk_ncb);
+  wire next_chunk_end = next_kb_end & (next_cb_end | next_chunk_cb_last);
   wire next_piece_end = stream & next_kb_end & (next_cb_end | (&next_cb_reg[PIECE_CB_W-1:0]));
 
   wire pass_ready = (load_ptr_reg != walk_ptr);
@@ -220,7 +228,7 @@ module sk_seq_issue (
       end else if (block_done & next_valid_reg) begin
         if (next_pass_end) begin
           next_valid_reg <= 1'b0;
-        end else if (next_kb_end & (next_cb_inc[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b0}})) begin
+        end else if (next_kb_end & next_chunk_cb_last) begin
           next_vseq_reg <= next_vseq_reg + 1'b1;
         end
       end
@@ -235,6 +243,8 @@ module sk_seq_issue (
     if (load_idle | load_next) begin
       next_pass_reg     <= load_ptr_reg;
       next_cb_reg       <= {SK_CB_W{1'b0}};
+      next_cb_local_reg <= {CB_LOCAL_W{1'b0}};
+      next_chunk_reg    <= 5'd0;
       next_kb_local_reg <= {KB_LOCAL_W{1'b0}};
       next_row_reg      <= {SK_WT_AW{1'b0}};
       next_cb_row_reg   <= {SK_WT_AW{1'b0}};
@@ -248,8 +258,14 @@ module sk_seq_issue (
       end else begin
         next_kb_local_reg <= {KB_LOCAL_W{1'b0}};
         next_cb_reg       <= next_cb_inc;
-        next_row_reg      <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
-        next_cb_row_reg   <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
+        if (next_chunk_cb_last) begin
+          next_cb_local_reg <= {CB_LOCAL_W{1'b0}};
+          next_chunk_reg    <= next_chunk_reg + 1'b1;
+        end else begin
+          next_cb_local_reg <= next_cb_local_reg + 1'b1;
+        end
+        next_row_reg    <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
+        next_cb_row_reg <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
       end
     end
   end
@@ -257,7 +273,7 @@ module sk_seq_issue (
   always @(posedge clk) begin
     if (block_done) begin
       cur_pass_reg      <= next_pass_reg;
-      cur_cb_local_reg  <= next_cb_reg[CB_LOCAL_W-1:0];
+      cur_cb_local_reg  <= next_cb_local_reg;
       cur_kb_local_reg  <= next_kb_local_reg;
       cur_first_reg     <= (next_cb_reg == {SK_CB_W{1'b0}});
       cur_last_reg      <= next_pass_end;

@@ -10,6 +10,8 @@ module sk_seq_pass (
     flush_next,
     commit_en,
     cfg_cb,
+    cfg_chunk_cb,
+    cfg_chunk_big,
     push_valid,
     push_ready,
     push_ty0,
@@ -103,6 +105,8 @@ module sk_seq_pass (
   input wire flush_next;
   input wire commit_en;
   input wire [SK_CB_W-1:0] cfg_cb;
+  input wire [3:0] cfg_chunk_cb;
+  input wire [4:0] cfg_chunk_big;
   input wire push_valid;
   output wire push_ready;
   input wire [SK_TILE_W-1:0] push_ty0;
@@ -250,6 +254,7 @@ module sk_seq_pass (
   reg vf_valid_reg;
   reg [PTR_W-1:0] vf_ptr_reg;
   reg [SK_CB_W-1:0] vf_next_cb0_reg;
+  reg [4:0] vf_chunk_reg;
   reg [RING_AW-1:0] vf_pass_reg;
   reg [RING_AW-1:0] vf_pass_next_reg;
   reg [SEQ_W-1:0] vf_seq_reg;
@@ -276,7 +281,8 @@ module sk_seq_pass (
   wire vf_raise = (vf_ptr_reg != walk_ptr_reg) & (vf_act_ahead < act_filled) & (v_used < 2'd2) &
       (vf_inflight < 2'd2);
   wire [SK_CB_W-1:0] vf_cb_left = cfg_cb - vf_next_cb0_reg;
-  wire vf_pass_end = (vf_cb_left <= SK_CHUNK_CB[SK_CB_W-1:0]);
+  wire [3:0] vf_chunk_ncb = cfg_chunk_cb + {3'd0, vf_chunk_reg < cfg_chunk_big};
+  wire vf_pass_end = (vf_cb_left <= {{(SK_CB_W - 4) {1'b0}}, vf_chunk_ncb});
 
   assign vf_busy = (vf_inflight != {SEQ_W{1'b0}}) | vf_valid_reg;
   assign vf_pass = vf_pass_reg;
@@ -286,6 +292,7 @@ module sk_seq_pass (
       vf_valid_reg    <= 1'b0;
       vf_ptr_reg      <= {PTR_W{1'b0}};
       vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+      vf_chunk_reg    <= 5'd0;
       vf_seq_reg      <= {SEQ_W{1'b0}};
       vf_done_seq_reg <= {SEQ_W{1'b0}};
     end else begin
@@ -294,9 +301,11 @@ module sk_seq_pass (
         vf_seq_reg <= vf_seq_reg + 1'b1;
         if (vf_pass_end) begin
           vf_next_cb0_reg <= {SK_CB_W{1'b0}};
+          vf_chunk_reg    <= 5'd0;
           vf_ptr_reg      <= vf_ptr_reg + 1'b1;
         end else begin
-          vf_next_cb0_reg <= vf_next_cb0_reg + SK_CHUNK_CB[SK_CB_W-1:0];
+          vf_next_cb0_reg <= vf_next_cb0_reg + {{(SK_CB_W - 4) {1'b0}}, vf_chunk_ncb};
+          vf_chunk_reg    <= vf_chunk_reg + 1'b1;
         end
       end
       if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
@@ -338,7 +347,7 @@ module sk_seq_pass (
       vf_tile_y_reg   <= vf_ring_ty;
       vf_tile_x_reg   <= vf_ring_tx;
       vf_cb0_reg      <= vf_next_cb0_reg;
-      vf_ncb_reg      <= vf_pass_end ? vf_cb_left[3:0] : SK_CHUNK_CB[3:0];
+      vf_ncb_reg      <= vf_pass_end ? vf_cb_left[3:0] : vf_chunk_ncb;
     end
   end
 
