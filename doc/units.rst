@@ -198,16 +198,20 @@ The stage in which a fault is found decides the restart point:
 
 A rerun from the start of accumulate of a streamed pass must fetch its weight
 rows again, because their halves were released as they were read. The rows
-are refetched from the pass record alone: the record's kb0 and cfg_cb give
-every piece (section 2.3). The rerun waits until the weight client is idle,
-sets the stream pointer back to the failing pass with the next piece at cb 0,
-and sets the fill's piece counts (issued and filled) equal to the issue's
-released count, so pieces already fetched for later passes are dropped and
-fetched again after the rerun. A resident k-group needs no refetch, because
-its half is held until its last pass commits. A double error in a streamed
-weight row is handled like any weight double error. Refetching only the
-failing (kb, cb) block in place works for both, since the block's rows sit at
-the same rows of the half that holds its piece.
+are refetched from the pass record alone, since the record's kb0 and cfg_cb
+give every piece (section 2.3). The rerun waits until the DMA's weight client
+is idle. It then points the piece fetch at the failing pass with its next
+piece at cb 0 (``st_ptr_reg`` and ``st_cb0_reg`` in sk_seq_fill), and sets the
+piece counts of the fetch (``st_seq_reg``, ``st_done_seq_reg``) and of the
+issue (``next_st_seq_reg``) to the issue's release count (``st_rel_reg``). The
+pieces already fetched for later passes are thereby dropped and fetched again
+after the rerun, and every half is free. A resident k-group needs no refetch,
+because its half is held until its last pass commits. A double error in a
+streamed weight row is handled like any weight double error. Note that the
+weight client writes the rows of every fill from row 0 of its half, so an
+in-place refetch of one (kb, cb) block needs a first row added to the fill
+command: 8 (cb mod 64) in a streamed piece and ((kb - kb0) x CB + cb) x 8 in a
+resident k-group.
 
 4 Interfaces
 ============
