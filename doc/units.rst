@@ -19,9 +19,10 @@ Unit                         Module         Job
 1 Registers and job queue    sk_regs        AXI4-Lite registers, ring, descriptor
                                             checks, job hand-off, status, error log
 2 Layer sequencer            sk_seq         Loop nest, pass pipeline, accumulate
-                                            issue, commit and retire points, stop
+                                            issue, commit and retire points,
+                                            retry, refetch, stop
 3 DMA                        sk_dma         AXI4 manager, read and write clients
-4 Scratchpads                sk_spad        Every RAM, SECDED encode and decode
+4 Scratchpads                sk_spad        Every RAM, SECDED encode and error checks
 5 Transform unit             sk_xform       Input transform, dense weight transform,
                                             checksum weights
 6 Systolic cluster           sk_cluster     16 arrays with checksum columns,
@@ -165,53 +166,168 @@ outstanding. An activation half is released when every pass of its region has
 committed, a weight half when every pass of its k-group has committed, and an
 accumulator half when its pass has committed.
 
-In this version any detected fault that is not corrected stops the job with
-status FAULT. Retry is specified below and is not built yet.
+A failure found in any stage reruns the uncommitted passes from the commit
+point, as section 3.1 describes, and never rewrites a committed pass.
 
-3.1 Retry rules
----------------
+3.1 Retry
+---------
 
-Every pass in flight keeps its own record: its loop indices, its halves and a
-failure count. A failure is charged to the pass in whose stage it was found,
-and that pass's count clears only when the pass commits. The third failure of
-one pass stops the job and logs the source of that failure as suspect. This
-keeps the bound at two retries per pass whatever the other passes in flight do.
+Every pass in flight keeps its own record in the sequencer's ring of 16: its
+loop indices, its halves, a failure count of 0 to 3 and a flag that marks it
+charged in the current attempt. Every fault report names the pass it belongs
+to exactly (section 4.13). The first report for a pass in an attempt charges
+it one failure, and later reports for it in the same attempt are logged only.
+A pass's count clears only when that pass commits, so every pass gets at most
+two retries whatever the other passes in flight do.
 
-The stage in which a fault is found decides the restart point:
+A failure that is not the third of its pass starts a recovery. The steps are
+listed below.
 
-* V fill (input-transform check, activation double error). The V half is
-  refilled, after an in-place refetch of the failing tile's patch for that cb
-  where the activation word is bad. The accumulate of a chunk can start on
-  ``vf_near``, before the checks of its fill have ended (section 4.9). A V
-  fill fault reported once the chunk's first block has started is therefore
-  handled as an accumulate fault of the pass.
-* Accumulate (lane relation, V parity, V, weight or accumulator double error).
-  The pass is abandoned and restarts from chunk 0 with its V refilled from the
-  activation half, which is held until the pass commits. A held V half is
-  never reused, because a later chunk can have replaced it and a bad V word
-  with good ECC would fail again on every rerun.
-* Drain (lane relation of a drained word, output-transform check, staging
-  double error). The drain is repeated from the held accumulator half.
-* Update count mismatch or accumulator double error in the drain. The pass is
-  rerun from refilled V, because repeating the drain reads the same short or
-  bad word again.
+1. Nothing new is issued: no V fill, drain, accumulate item, activation or
+   weight fill, and the pass walk pauses. Committed passes keep writing.
+2. A V fill or drain command already raised is taken and finished. A drain
+   that ends with no failure charged to its pass commits that pass, so the
+   commit point can still advance.
+3. When the V fill, the drain and the accumulate issue are idle and the
+   cluster has had no item for 64 cycles, every report of the attempt has
+   arrived. The refetches below are then made, one after the other.
+4. The rewind returns the V fill, accumulate issue and drain pointers to the
+   commit point, drops every filled V half and every accumulate result of an
+   uncommitted pass, and clears the charged flags. The passes run again from
+   their records. Their activation and weight halves are still held, because
+   those halves are released only at commit.
 
-A rerun from the start of accumulate of a streamed pass must fetch its weight
-rows again, because their halves were released as they were read. The rows
-are refetched from the pass record alone, since the record's kb0 and cfg_cb
-give every piece (section 2.3). The rerun waits until the DMA's weight client
-is idle. It then points the piece fetch at the failing pass with its next
-piece at cb 0 (``st_ptr_reg`` and ``st_cb0_reg`` in sk_seq_fill), and sets the
-piece counts of the fetch (``st_seq_reg``, ``st_done_seq_reg``) and of the
-issue (``next_st_seq_reg``) to the issue's release count (``st_rel_reg``). The
-pieces already fetched for later passes are thereby dropped and fetched again
-after the rerun, and every half is free. A resident k-group needs no refetch,
-because its half is held until its last pass commits. A double error in a
-streamed weight row is handled like any weight double error. Note that the
-weight client writes the rows of every fill from row 0 of its half, so an
-in-place refetch of one (kb, cb) block needs a first row added to the fill
-command: 8 (cb mod 64) in a streamed piece and ((kb - kb0) x CB + cb) x 8 in a
-resident k-group.
+Every rerun refills V from chunk 0 of the commit point, so a held V half is
+never reused (a later chunk can have replaced it, and a bad V word with good
+ECC would fail on every rerun). The accumulate of a chunk can start on
+``vf_near``, before the checks of its fill have ended (section 4.9), so a V
+fill failure can be reported after its pass has begun to accumulate. It is
+handled like any other failure of the pass. The refetches made in step 3 are
+listed below.
+
+=============================  ==============================================
+Double error in                Refetch before the rewind
+=============================  ==============================================
+Activation RAM                 The 4 x 4 input patch of the tile whose window
+                               read the word, all channels, into the held
+                               activation half
+Weight RAM, resident k-group   The (kb, cb) block that holds the failing row,
+                               576 bytes, into its 8 rows of the held half
+Weight RAM, streamed rows      None, because the rerun streams the rows of
+                               its pass again
+Parameter RAM                  The k-group's parameters into the held
+                               parameter half
+=============================  ==============================================
+
+The activation refetch reads whole pixels, because the DMA packer writes
+whole pixels. A patch of one cb would need a run type of its own. The block
+of a failing weight row is block b = r / 8 of its half, where r is the row
+in the report's syndrome. The k-group's rows are stored in DRAM order, so
+the refetch is a fill of one block with ``wf_kb0`` = kb0 of the pass,
+``wf_cb0`` = b and ``wf_row0`` = 8 b (section 4.6). A weight block and a
+parameter refetch count as one kind, so when both are found in one attempt
+the second is refetched in the next attempt.
+
+The rows of a streamed pass (section 2.3) are released as they are read, so
+a rerun must stream them again. A rewind of a streamed layer waits until the
+DMA's weight client is idle. It then restarts the piece sequence as at job
+start, with the piece fetch at cb 0 of the commit point (``st_ptr_reg`` and
+``st_cb0_reg`` in sk_seq_fill) and the piece counts of the fetch
+(``st_seq_reg``, ``st_done_seq_reg``) and of the issue (``next_st_seq_reg``,
+``st_rel_reg``) at zero. Pieces fetched for later passes are dropped and
+fetched again in pass order. The parameters of a streamed layer stay in the
+k-group's held half and need no refetch.
+
+The third failure of one pass stops the job (section 3.2) with status FAULT
+and the source of the report that charged it as suspect. A double error in a
+staging word read for the write-out also stops the job with FAULT, because
+the word passed its check and its pass has committed, so the pass cannot be
+retried.
+
+The cost of a recovery depends on the stage in which the failure is found,
+as listed below. A drain-stage repeat from the held accumulator half is not
+built, because every rerun starts at the commit point.
+
+=============  ============================================================
+Found in       Failures and cycles lost
+=============  ============================================================
+V fill         Input-transform check, input address check or activation
+               double error. The accumulate progress of the passes in
+               flight, the quiet time and a V fill, plus the patch refetch
+Accumulate     Lane relation, V parity, tag parity, V, weight or
+               accumulator double error. The failing pass's accumulate
+               progress, the quiet time and a V fill, plus the block
+               refetch for weights
+Drain          Lane relation, update count, output-transform check,
+               accumulator, staging or parameter double error. The failing
+               pass's whole accumulate, the next pass's progress, the quiet
+               time and a V fill, plus the parameter refetch
+=============  ============================================================
+
+3.2 Stop
+--------
+
+A stop (a third failure, a staging double error in a committed pass, a bus
+error or ABORT) issues nothing new and discards every uncommitted pass.
+Committed passes finish their writes. The job ends when every outstanding
+transaction has been answered. A timeout ends the job at once.
+
+3.3 Address and tag checks
+--------------------------
+
+The data checks of the pass pipeline see wrong data, but not right data
+moved to the wrong place. The addresses and tags that route data are
+therefore checked on their own. Each parity is formed where its value is
+first computed and checked where the value is used, so a flip in any
+register between the two is seen. The checks are listed below.
+
+==============================  ==========================================
+Register                        Check
+==============================  ==========================================
+V fill command held by the      Parity formed when the command is taken,
+input transform                 checked in every cycle until the chunk's
+                                last V write
+Window issue counters (slot,    The V writes of a chunk are counted and
+cb)                             compared at the last write with
+                                ``vf_ntiles`` x ``vf_ncb``, kept per V half
+                                when the command is taken, and a V write
+                                into a half with no chunk in flight fails
+Activation read request (bank   Parity per bank formed with the request,
+enable and address)             checked as it is presented to the bank
+Activation read half            An inverted copy carried with the window,
+                                checked with the bank requests
+V write enable, address and     Parity formed from the issue counters,
+half                            carried with the window, checked at the
+                                write
+Accumulate tag (first, last,    Parity formed at the cluster input,
+half, slot, kb, pass)           carried through the cluster's tag delay,
+                                checked at the accumulator read request
+                                and at the add
+Accumulator write request       Parity formed from the checked add-stage
+(half, address, pass)           tag, checked at the write
+==============================  ==========================================
+
+A failure is reported with kind 7 (address or tag parity). The input
+transform reports with source 22 and a syndrome that holds the failing bank
+requests in bits 15:0, the V write parity in bit 16, the V write count in
+bit 17, the command parity in bit 18 and the read half in bit 19. A bad
+command is reported once per chunk. Two V fills can be in flight, so every
+report of the input transform, and the slot of every activation read, carries
+the V half of its fill as a tag (``xf_err_tag``, ``act_rd_tag``). The
+sequencer charges the older fill in flight when the tag equals the V half of
+the next ``vf_done`` and the newer one otherwise. The accumulate stage reports with source 25, the slot and pass read
+from the failing tag itself, and a syndrome that holds the read request
+check in bit 0, the add check in bit 1 and the write check in bit 2. A flip
+in the pass field can charge another pass than the item's. The recovery
+does not depend on it, because every rewind reruns all uncommitted passes,
+and the record of a pass that is not in flight is cleared when it is next
+written.
+
+The window and bank stages of the input transform ahead of the read request
+(tile select, window rows and columns) form the address by arithmetic and
+carry no parity. A flip there moves a whole window consistently for the
+transform and its sum check, and is not seen. It is listed as a known
+issue.
 
 4 Interfaces
 ============
@@ -223,8 +339,9 @@ A command interface (``x_valid``, ``x_ready`` and fields) transfers when both
 are high. The fields are held while valid is high. The unit answers each
 command with a one-cycle ``x_done`` pulse, in command order, and accepts the
 next command only after it has answered the previous one unless stated
-otherwise. A RAM request presented in cycle t returns decoded data in cycle t +
-SK_SPAD_RD_LAT (2). A write presented in cycle t is seen by a read presented in
+otherwise. A RAM request presented in cycle t returns its data in cycle t +
+SK_SPAD_RD_LAT (2), decoded, or as the stored codewords on the ports of
+section 4.12 that pass them on. A write presented in cycle t is seen by a read presented in
 cycle t + SK_SPAD_WR_LAT (2) or later. A requester that needs a tag with the
 data delays it itself.
 
@@ -271,30 +388,41 @@ pixels (at most 18 x 18). The DMA reads the pixels of the patch that lie in the
 input tensor, zero-fills channels C to 8 CB - 1, and writes every word (pixel,
 cb) through ``act_wr_*`` with the mapping of section 2.4, up to 16 words per
 cycle in distinct banks. ``af_done`` pulses when the last word has been
-presented to the scratchpad. The sequencer issues a fill only for a released
-half. The fill of a C with 8 CB a multiple of 32 must sustain 32 bytes per
-cycle.
+presented to the scratchpad. ``af_ly0`` and ``af_lx0`` are the half's local
+pixel at the patch origin. They are 0 for a region fill. A refetch sets them
+to rewrite one tile's 4 x 4 patch in a held half (section 3.1). The sequencer
+issues a region fill only for a released half. The fill of a C with 8 CB a
+multiple of 32 must sustain 32 bytes per cycle.
 
 4.6 Weight fill (sk_seq and sk_dma)
 -----------------------------------
 
-``wf_*`` fills weight half ``wf_half`` with cbs ``wf_cb0`` to ``wf_cb0 +
-wf_ncb - 1`` of kbs ``wf_kb0`` to ``wf_kb0 + wf_nkb - 1`` when ``wf_rows`` is
-set, and parameter half ``wf_half`` with the channels of those kbs when
-``wf_par`` is set. The sequencer sends the three kinds of fill listed below.
-A streamed layer sends the parameter fill in place of the k-group fill.
+``wf_*`` fills weight half ``wf_half`` from row ``wf_row0`` with cbs
+``wf_cb0`` to ``wf_cb0 + wf_ncb - 1`` of kbs ``wf_kb0`` to ``wf_kb0 + wf_nkb -
+1`` when ``wf_rows`` is set, and parameter half ``wf_half`` with the channels
+of those kbs when ``wf_par`` is set. The sequencer sends the kinds of fill
+listed below. A streamed layer sends the parameter fill in place of the
+k-group fill, and the two refetches of section 3.1 rewrite part of a held
+half.
 
-==========  ======  ========  ======  =======  ======  =====================
-Fill        wf_cb0  wf_ncb    wf_nkb  wf_rows  wf_par  Halves alternate per
-==========  ======  ========  ======  =======  ======  =====================
-K-group     0       CB        n_kb    1        1       k-group
-Parameters  0       0         1       0        1       k-group
-Piece       64 j    up to 64  1       1        0       piece
-==========  ======  ========  ======  =======  ======  =====================
+==========  ======  ========  ======  =======  ======  =======  =============
+Fill        wf_cb0  wf_ncb    wf_nkb  wf_rows  wf_par  wf_row0  Halves
+                                                                alternate per
+==========  ======  ========  ======  =======  ======  =======  =============
+K-group     0       CB        n_kb    1        1       0        k-group
+Parameters  0       0         1       0        1       0        k-group
+Piece       64 j    up to 64  1       1        0       0        piece
+Block       b       1         1       1        0       8 b      held half
+refetch
+Parameter   0       0         n_kb    0        1       0        held half
+refetch
+==========  ======  ========  ======  =======  ======  =======  =============
 
 The blocks of one fill are contiguous in DRAM from WT_ADDR + (wf_kb0 x CB +
-wf_cb0) x 576, because a fill covers either whole kbs or part of one kb. Row r
-of the half (r = ((kb - wf_kb0) x wf_ncb + cb - wf_cb0) x 8 + ci) holds the 72
+wf_cb0) x 576, because a fill covers either whole kbs or part of one kb. A
+block refetch names block b of its k-group's half as cb b of kb kb0, which
+gives the same address for any b below n_kb x CB. Row r of the half (r =
+``wf_row0`` + ((kb - wf_kb0) x wf_ncb + cb - wf_cb0) x 8 + ci) holds the 72
 bytes of input channel ci of block (kb, cb), byte 0 in bits 7:0, so filter co
 tap t is byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8
 kb + 7, channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0],
@@ -327,9 +455,9 @@ read address, accepts and drops read data still arriving, and sends no
 ``af_done`` or ``wf_done`` for abandoned work. The write client is not affected.
 During a stop the sequencer sends write-out commands only for committed passes,
 and write bursts already started always finish with their data. A timeout
-abandons the write client too. When a stop begins, the sequencer withdraws an
-``af_*`` or ``wf_*`` command that has not been taken (the DMA holds its ready
-low during a stop). A V fill or drain command already raised is held until it
+abandons the write client too. When a stop or a recovery begins, the
+sequencer withdraws an ``af_*`` or ``wf_*`` command of the fill walk that has
+not been taken (the DMA holds its ready low during a stop). A V fill or drain command already raised is held until it
 is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout. ``dma_idle`` is high when no transaction is
 outstanding and no client is busy. A SLVERR or
 DECERR on a data read or write gives one ``bus_err_valid`` pulse with the
@@ -350,8 +478,11 @@ low for pixels outside the tensor) and writes one V word for all 16 arrays per
 cycle (``vb_wr_*``). ``vf_done`` pulses after the last V write has been
 presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
-zero count is answered with ``vf_done`` alone. The data of a disabled bank is
-ignored.
+zero count is answered with ``vf_done`` alone. The banks return codewords
+(``act_rd_data``, 72 bits per bank), which the transform decodes. The data of
+a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
+the window whose activation data returns in the cycle, so that an activation
+double error names its tile.
 
 The transform takes the next command in the cycle after the last window of
 the current one has been read, so windows of two chunks follow with one idle
@@ -383,7 +514,7 @@ the last chunk before it, which costs about 8 cycles per pass.
 
 The sequencer issues one weight row and one (tile, block) per cycle. For block
 n+1 row r it presents ``wt_rd_*`` in cycle t and ``wx_valid``/``wx_row`` = r in
-cycle t + 2, aligned with ``wt_rd_data``. The weight transform presents the
+cycle t + 2, aligned with ``wt_rd_data``, the row's nine codewords. The weight transform presents the
 transformed row on ``wrow_*`` SK_WX_LAT cycles after ``wx_valid``. Slot r of
 block n is issued SK_WX_LAT cycles after row r of block n + 1: ``vb_rd_*`` in
 cycle t + SK_WX_LAT and ``cl_in_*`` in cycle t + SK_WX_LAT + 2, aligned with
@@ -393,8 +524,11 @@ n therefore arrive in the same cycle.
 The tag ``cl_in_*`` gives the slot, the kb within the k-group, ``cl_in_first``
 (first cb of the pass: write without reading), ``cl_in_swap`` (first slot of a
 block: the shadow weights become active for this and the following slots),
-``cl_in_last`` (last valid slot of the last block of the pass) and the
-accumulator half. Accumulator address is ``slot x 8 + kb_local``. The issue can
+``cl_in_last`` (last valid slot of the last block of the pass), the
+accumulator half and ``cl_in_pass``, the index of the pass's record in the
+sequencer's ring. The cluster carries the pass index with every item to its
+reports (``cl_err_pass``) and gives the pass of the accumulator read whose
+data returns in the cycle on ``cl_acc_pass``. Accumulator address is ``slot x 8 + kb_local``. The issue can
 pause between any two cycles (both streams together). The first block of a
 stream is preceded by 8 cycles of weight rows alone.
 
@@ -405,9 +539,10 @@ the read-modify-write loop closes within 8 cycles. The accumulator word of
 array p holds lanes 0 to 8 (lane 8 is the checksum lane) at ``[l x 32 +: 32]``
 and the update count at bits 296:288. A first write stores count 1, and every
 further write adds 1. A lane-relation report for an item comes up to 5 cycles after
-its write, so the sequencer treats a pass's accumulate as clean 5 cycles after
-``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
-channels.
+its write, so the sequencer starts the drain of a pass no earlier than 5
+cycles after its ``cl_pass_done``. The syndrome of a V parity report is the mask of the failing
+channels. Tag parity reports (section 3.3) come earlier than the lane report
+of the same item.
 
 4.11 Drain (sk_seq and sk_out)
 ------------------------------
@@ -415,7 +550,8 @@ channels.
 ``dr_*`` drains accumulator half ``dr_acc_half`` into staging half
 ``dr_stg_half`` for ``dr_ntiles`` slots and ``dr_nkb`` kbs, using parameter
 half ``dr_par_half``. One (slot, kb) is read from all 16 arrays every 2 cycles
-(``dacc_rd_*``, ``par_rd_*``), transformed and post-processed, and written to
+(``dacc_rd_*``, ``par_rd_*``, the accumulator word as its ten codewords),
+transformed and post-processed, and written to
 staging word ``slot x 8 + kb_local``. After the last write the output unit
 reads back every word written (``stg_ck_rd_*``). ``dr_done`` pulses when the
 check has ended. A double error in the check, a lane relation failure in a
@@ -430,7 +566,14 @@ the difference.
 4.12 Scratchpad ports
 ---------------------
 
-The scratchpad encodes every write and decodes every read. Single errors are
+The scratchpad encodes every write and checks every read. The V, accumulate,
+parameter and staging ports return corrected data. The activation, weight and
+drain ports return the codeword from their output register, and the reader
+decodes it (``sk_secded_word``) where its datapath and its check part: the
+input transform and its sum check, the U path and the checksum weights, and
+the output transform and the drain checks. No register then holds decoded
+data that feeds both sides of a check, and a flip in the output register is
+corrected. Single errors in a stored word are
 corrected and counted on ``corr_inc`` (corrections in one cycle, registered).
 A double error in a read word raises ``sp_err_valid`` with the RAM's source
 code, the half and an address, in the cycle its data is returned. The address
@@ -440,8 +583,8 @@ in one cycle, the order is activation, V, weight, accumulate port, drain port,
 staging write-out port and parameters, with the lowest bank or codeword first.
 Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
 ``corr_inc`` counts corrected codewords on every read port, 2 cycles after the
-data. A low activation bank enable returns zero data, and the other ports hold
-their last data when idle.
+data. A low activation bank enable returns the zero codeword, which decodes to
+zero data, and the other ports hold their last data when idle.
 
 Each single-port half holds one encoded write for a cycle, so a read presented
 in the cycle after a write goes first. A read of that same address is answered
@@ -458,8 +601,30 @@ one port each. A half is taken by ``stg_wr_*``, then ``stg_ck_rd_*``, or by
 ------------------
 
 ``xf_err_*``, ``cl_err_*`` and ``out_err_*`` report a detected fault with its
-source (array or unit), kind, slot and syndrome, in the cycle it is found. At most one
-report leaves a unit per cycle. The output unit reports 2 cycles after
-detection, in the order output transform, count, lane, lowest position first,
-and drops a second fault found in the same cycle. The sequencer logs a report
-with the tile of the slot and acts on it.
+source (array or unit), kind, slot and syndrome, in the cycle it is found.
+The sequencer charges every report to exactly one pass, listed below.
+
+=================================  ==============================================
+Report                             Pass charged
+=================================  ==============================================
+``xf_err_*``                       The pass of the V fill in progress
+Activation double error            The pass of the V fill in progress
+``cl_err_*``                       ``cl_err_pass``, carried with the item
+                                   (the tag's own pass for a tag report)
+V double error                     The pass of ``cl_in_*`` in the cycle
+Weight double error                The pass of the row at ``wx_valid``
+Accumulator double error           ``cl_acc_pass`` for the accumulate port, the
+                                   drain's pass for the drain port (the halves
+                                   differ)
+``out_err_*``                      The pass of the drain in progress
+Parameter double error             The pass of the drain in progress
+Staging double error, write-out    None. The pass has committed, and the job
+                                   stops
+=================================  ==============================================
+
+At most one report leaves a unit per cycle. The input transform reports an
+address failure ahead of a sum mismatch of the same cycle, and the cluster
+reports lane failures, then tag failures, then V parity failures. The output unit reports 2 cycles
+after detection, in the order output transform, count, lane, lowest position
+first, and drops a second fault found in the same cycle. The sequencer logs a
+report with the tile of the slot and acts on it.

@@ -64,6 +64,8 @@ module sk_dma (
     af_ix0,
     af_rows,
     af_cols,
+    af_ly0,
+    af_lx0,
     af_done,
     wf_valid,
     wf_ready,
@@ -74,6 +76,7 @@ module sk_dma (
     wf_ncb,
     wf_rows,
     wf_par,
+    wf_row0,
     wf_done,
     wo_valid,
     wo_ready,
@@ -178,6 +181,8 @@ module sk_dma (
   input wire [SK_COORD_W-1:0] af_ix0;
   input wire [4:0] af_rows;
   input wire [4:0] af_cols;
+  input wire [4:0] af_ly0;
+  input wire [4:0] af_lx0;
   output wire af_done;
   input wire wf_valid;
   output wire wf_ready;
@@ -188,6 +193,7 @@ module sk_dma (
   input wire [SK_NCB_W-1:0] wf_ncb;
   input wire wf_rows;
   input wire wf_par;
+  input wire [SK_WT_AW-1:0] wf_row0;
   output wire wf_done;
   input wire wo_valid;
   output wire wo_ready;
@@ -377,6 +383,8 @@ module sk_dma (
       .af_ix0       (af_ix0),
       .af_rows      (af_rows),
       .af_cols      (af_cols),
+      .af_ly0       (af_ly0),
+      .af_lx0       (af_lx0),
       .af_done      (af_done),
       .req_valid    (act_req_valid),
       .req_ready    (act_req_ready),
@@ -410,6 +418,7 @@ module sk_dma (
       .wf_ncb      (wf_ncb),
       .wf_rows     (wf_rows),
       .wf_par      (wf_par),
+      .wf_row0     (wf_row0),
       .wf_done     (wf_done),
       .req_valid   (wt_req_valid),
       .req_ready   (wt_req_ready),

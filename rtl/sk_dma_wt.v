@@ -19,6 +19,7 @@ module sk_dma_wt (
     wf_ncb,
     wf_rows,
     wf_par,
+    wf_row0,
     wf_done,
     req_valid,
     req_ready,
@@ -72,6 +73,7 @@ module sk_dma_wt (
   input wire [SK_NCB_W-1:0] wf_ncb;
   input wire wf_rows;
   input wire wf_par;
+  input wire [SK_WT_AW-1:0] wf_row0;
   output wire wf_done;
   output wire req_valid;
   input wire req_ready;
@@ -102,6 +104,7 @@ module sk_dma_wt (
   reg  [ SK_NCB_W-1:0] ncb_reg;
   reg                  with_rows_reg;
   reg                  with_par_reg;
+  reg  [ SK_WT_AW-1:0] row0_reg;
   reg  [          6:0] nch_reg;
   reg  [SK_ADDR_W-1:0] wt_base_reg;
   reg  [SK_ADDR_W-1:0] wt_start_reg;
@@ -185,6 +188,7 @@ module sk_dma_wt (
       ncb_reg       <= wf_ncb;
       with_rows_reg <= wf_rows;
       with_par_reg  <= wf_par;
+      row0_reg      <= wf_row0;
     end
     if (state_reg == W_SETUP) begin
       nch_reg     <= nch_full[6:0];
@@ -333,7 +337,7 @@ module sk_dma_wt (
 
   always @(posedge clk) begin
     if (row_step) begin
-      wt_row_reg  <= row_reg[SK_WT_AW-1:0];
+      wt_row_reg  <= row0_reg + row_reg[SK_WT_AW-1:0];
       wt_data_reg <= window[row_phase*64+:SK_WT_DW];
     end
     if (par_step) par_data_reg <= par_merge;

@@ -19,6 +19,8 @@ module sk_seq_fill (
     side_h_log,
     one_kgroup,
     stream,
+    rewind,
+    commit_ptr,
     cfg_cb,
     walk_ptr,
     stream_ptr,
@@ -77,6 +79,8 @@ module sk_seq_fill (
   input wire [1:0] side_h_log;
   input wire one_kgroup;
   input wire stream;
+  input wire rewind;
+  input wire [PTR_W-1:0] commit_ptr;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [PTR_W-1:0] walk_ptr;
   output wire [RING_AW-1:0] stream_ptr;
@@ -269,6 +273,16 @@ module sk_seq_fill (
       // One weight fill runs at a time, so a done belongs to the last one taken
       if (wf_done & ~wf_busy_stream_reg) wt_done_seq_reg <= wt_done_seq_reg + 1'b1;
       if (wf_done & wf_busy_stream_reg) st_done_seq_reg <= st_done_seq_reg + 1'b1;
+
+      // The rerun streams its rows again from the first chunk of the commit
+      // point. Recovery waits for the weight fill in flight when rows stream,
+      // so no streamed done is lost here.
+      if (rewind) begin
+        st_ptr_reg      <= commit_ptr;
+        st_cb0_reg      <= {SK_CB_W{1'b0}};
+        st_seq_reg      <= {SEQ_W{1'b0}};
+        st_done_seq_reg <= {SEQ_W{1'b0}};
+      end
     end
   end
 

@@ -5,6 +5,7 @@ module sk_seq_issue (
     clk,
     rst,
     start,
+    rewind,
     halt,
     cfg_cb,
     cfg_chunk_cb,
@@ -84,6 +85,7 @@ module sk_seq_issue (
   input wire clk;
   input wire rst;
   input wire start;
+  input wire rewind;
   input wire halt;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [3:0] cfg_chunk_cb;
@@ -205,9 +207,12 @@ module sk_seq_issue (
   // =========================================================================
   // Block walk
   // =========================================================================
+  // A rewind restarts the walk at the commit point, the oldest pass whose
+  // records are still in the ring, with the V and streamed-row sequences
+  // restarted as at job start
   always @(posedge clk) begin
-    if (rst | start) begin
-      load_ptr_reg    <= {PTR_W{1'b0}};
+    if (rst | start | rewind) begin
+      load_ptr_reg    <= rewind ? commit_ptr : {PTR_W{1'b0}};
       next_valid_reg  <= 1'b0;
       cur_valid_reg   <= 1'b0;
       step_reg        <= {SK_SLOT_W{1'b0}};
@@ -335,7 +340,7 @@ module sk_seq_issue (
         v_pipe_reg[s] <= v_pipe_reg[s-1];
       end
       w_valid_reg <= {w_valid_reg[WX_STAGE-1:0], step & next_valid_reg};
-      if (start) begin
+      if (start | rewind) begin
         v_rel_reg <= {SEQ_W{1'b0}};
       end else if (v_pipe_reg[0][VF_REL]) begin
         v_rel_reg <= v_rel_reg + 1'b1;
@@ -343,7 +348,7 @@ module sk_seq_issue (
 
       // A chunk's first block can start on vf_near, because its first V read
       // comes after the last V write of its fill
-      if (start) begin
+      if (start | rewind) begin
         v_near_seq_reg <= {SEQ_W{1'b0}};
       end else if (vf_near) begin
         v_near_seq_reg <= v_near_seq_reg + 1'b1;
@@ -351,7 +356,7 @@ module sk_seq_issue (
 
       // A streamed half is free once its last row read has been presented
       st_last_row_reg <= step & next_valid_reg & next_piece_end & (step_reg == LAST_STEP);
-      if (start) begin
+      if (start | rewind) begin
         st_rel_reg <= {SEQ_W{1'b0}};
       end else if (st_last_row_reg) begin
         st_rel_reg <= st_rel_reg + 1'b1;

@@ -176,6 +176,8 @@ module sk_top #(
   wire [            SK_COORD_W-1:0] af_ix0;
   wire [                       4:0] af_rows;
   wire [                       4:0] af_cols;
+  wire [                       4:0] af_ly0;
+  wire [                       4:0] af_lx0;
   wire                              af_done;
   wire                              wf_valid;
   wire                              wf_ready;
@@ -186,6 +188,7 @@ module sk_top #(
   wire [              SK_NCB_W-1:0] wf_ncb;
   wire                              wf_rows;
   wire                              wf_par;
+  wire [              SK_WT_AW-1:0] wf_row0;
   wire                              wf_done;
   wire                              wo_valid;
   wire                              wo_ready;
@@ -223,7 +226,7 @@ module sk_top #(
   wire                              wt_rd_en;
   wire                              wt_rd_half;
   wire [              SK_WT_AW-1:0] wt_rd_row;
-  wire [              SK_WT_DW-1:0] wt_rd_data;
+  wire [              SK_WT_CW-1:0] wt_rd_data;
   wire                              wx_valid;
   wire [                       2:0] wx_row;
   wire                              wrow_valid;
@@ -243,6 +246,8 @@ module sk_top #(
   wire                              cl_in_swap;
   wire                              cl_in_last;
   wire                              cl_in_acc_half;
+  wire [             SK_PASS_W-1:0] cl_in_pass;
+  wire [             SK_PASS_W-1:0] cl_acc_pass;
   wire                              cl_pass_done;
 
   // Sequencer to output unit (drain)
@@ -265,7 +270,7 @@ module sk_top #(
   wire [          SK_ACT_BANKS-1:0] act_rd_en;
   wire                              act_rd_half;
   wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
-  wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
+  wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_data;
   wire                              vb_wr_en;
   wire                              vb_wr_half;
   wire [              SK_VB_AW-1:0] vb_wr_addr;
@@ -293,7 +298,7 @@ module sk_top #(
   wire                              dacc_rd_en;
   wire                              dacc_rd_half;
   wire [            SK_ACCB_AW-1:0] dacc_rd_addr;
-  wire [    SK_NARR*SK_ACCB_DW-1:0] dacc_rd_data;
+  wire [    SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
   wire                              stg_wr_en;
   wire                              stg_wr_half;
   wire [             SK_STG_AW-1:0] stg_wr_addr;
@@ -317,12 +322,16 @@ module sk_top #(
   wire [              SK_SRC_W-1:0] xf_err_src;
   wire [             SK_KIND_W-1:0] xf_err_kind;
   wire [             SK_SLOT_W-1:0] xf_err_slot;
+  wire [             SK_SLOT_W-1:0] xf_act_slot;
+  wire                              xf_act_tag;
+  wire                              xf_err_tag;
   wire [                      31:0] xf_err_syndrome;
   wire                              cl_err_valid;
   wire [              SK_SRC_W-1:0] cl_err_src;
   wire [             SK_KIND_W-1:0] cl_err_kind;
   wire [             SK_SLOT_W-1:0] cl_err_slot;
   wire [                      31:0] cl_err_syndrome;
+  wire [             SK_PASS_W-1:0] cl_err_pass;
   wire                              out_err_valid;
   wire [              SK_SRC_W-1:0] out_err_src;
   wire [             SK_KIND_W-1:0] out_err_kind;
@@ -429,6 +438,8 @@ module sk_top #(
       .af_ix0            (af_ix0),
       .af_rows           (af_rows),
       .af_cols           (af_cols),
+      .af_ly0            (af_ly0),
+      .af_lx0            (af_lx0),
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
@@ -439,6 +450,7 @@ module sk_top #(
       .wf_ncb            (wf_ncb),
       .wf_rows           (wf_rows),
       .wf_par            (wf_par),
+      .wf_row0           (wf_row0),
       .wf_done           (wf_done),
       .wo_valid          (wo_valid),
       .wo_ready          (wo_ready),
@@ -484,7 +496,9 @@ module sk_top #(
       .cl_in_swap        (cl_in_swap),
       .cl_in_last        (cl_in_last),
       .cl_in_acc_half    (cl_in_acc_half),
+      .cl_in_pass        (cl_in_pass),
       .cl_pass_done      (cl_pass_done),
+      .cl_acc_pass       (cl_acc_pass),
       .dr_valid          (dr_valid),
       .dr_ready          (dr_ready),
       .dr_acc_half       (dr_acc_half),
@@ -504,11 +518,15 @@ module sk_top #(
       .xf_err_kind       (xf_err_kind),
       .xf_err_slot       (xf_err_slot),
       .xf_err_syndrome   (xf_err_syndrome),
+      .xf_act_slot       (xf_act_slot),
+      .xf_act_tag        (xf_act_tag),
+      .xf_err_tag        (xf_err_tag),
       .cl_err_valid      (cl_err_valid),
       .cl_err_src        (cl_err_src),
       .cl_err_kind       (cl_err_kind),
       .cl_err_slot       (cl_err_slot),
       .cl_err_syndrome   (cl_err_syndrome),
+      .cl_err_pass       (cl_err_pass),
       .out_err_valid     (out_err_valid),
       .out_err_src       (out_err_src),
       .out_err_kind      (out_err_kind),
@@ -582,6 +600,8 @@ module sk_top #(
       .af_ix0        (af_ix0),
       .af_rows       (af_rows),
       .af_cols       (af_cols),
+      .af_ly0        (af_ly0),
+      .af_lx0        (af_lx0),
       .af_done       (af_done),
       .wf_valid      (wf_valid),
       .wf_ready      (wf_ready),
@@ -592,6 +612,7 @@ module sk_top #(
       .wf_ncb        (wf_ncb),
       .wf_rows       (wf_rows),
       .wf_par        (wf_par),
+      .wf_row0       (wf_row0),
       .wf_done       (wf_done),
       .wo_valid      (wo_valid),
       .wo_ready      (wo_ready),
@@ -727,6 +748,8 @@ module sk_top #(
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
+      .act_rd_slot    (xf_act_slot),
+      .act_rd_tag     (xf_act_tag),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -742,6 +765,7 @@ module sk_top #(
       .xf_err_src     (xf_err_src),
       .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
+      .xf_err_tag     (xf_err_tag),
       .xf_err_syndrome(xf_err_syndrome)
   );
 
@@ -763,6 +787,7 @@ module sk_top #(
       .cl_in_swap     (cl_in_swap),
       .cl_in_last     (cl_in_last),
       .cl_in_acc_half (cl_in_acc_half),
+      .cl_in_pass     (cl_in_pass),
       .acc_rd_en      (acc_rd_en),
       .acc_rd_half    (acc_rd_half),
       .acc_rd_addr    (acc_rd_addr),
@@ -772,11 +797,13 @@ module sk_top #(
       .acc_wr_addr    (acc_wr_addr),
       .acc_wr_data    (acc_wr_data),
       .cl_pass_done   (cl_pass_done),
+      .cl_acc_pass    (cl_acc_pass),
       .cl_err_valid   (cl_err_valid),
       .cl_err_src     (cl_err_src),
       .cl_err_kind    (cl_err_kind),
       .cl_err_slot    (cl_err_slot),
-      .cl_err_syndrome(cl_err_syndrome)
+      .cl_err_syndrome(cl_err_syndrome),
+      .cl_err_pass    (cl_err_pass)
   );
 
   // =========================================================================

@@ -30,6 +30,8 @@ class sk_tests;
         bit found;
         queue_tests(name, found);
         if (!found) fault_tests(name, found);
+        if (!found) retry_tests(name, found);
+        if (!found) detect_tests(name, found);
         if (!found) sk_tests_layers::dispatch(this, name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
       end
@@ -38,6 +40,8 @@ class sk_tests;
 
   `include "sk_tests_queue.svh"
   `include "sk_tests_fault.svh"
+  `include "sk_tests_retry.svh"
+  `include "sk_tests_detect.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps

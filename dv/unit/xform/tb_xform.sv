@@ -67,6 +67,9 @@ module tb_xform;
   logic [SK_ACT_BANKS*SK_ACT_DW-1:0] act_rd_data;
 
   wire vb_wr_en;
+  wire [SK_SLOT_W-1:0] act_rd_slot;
+  wire act_rd_tag;
+  wire xf_err_tag;
   wire vb_wr_half;
   wire [SK_VB_AW-1:0] vb_wr_addr;
   wire [SK_NARR*SK_VB_DW-1:0] vb_wr_data;
@@ -74,6 +77,34 @@ module tb_xform;
   logic wx_valid = 1'b0;
   logic [2:0] wx_row;
   logic [SK_WT_DW-1:0] wt_rd_data;
+
+  // The scratchpad returns codewords, which the transform decodes
+  wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_code;
+  wire [SK_WT_CW-1:0] wt_rd_code;
+
+  for (genvar k = 0; k < SK_ACT_BANKS; k++) begin : g_act_enc
+    wire [SK_ACT_CW-SK_ACT_DW-1:0] check;
+    sk_secded_enc #(
+        .DW(SK_ACT_DW)
+    ) u_enc (
+        .data (act_rd_data[k*SK_ACT_DW+:SK_ACT_DW]),
+        .check(check)
+    );
+    assign act_rd_code[k*SK_ACT_CW+:SK_ACT_CW] = {check, act_rd_data[k*SK_ACT_DW+:SK_ACT_DW]};
+  end
+
+  for (genvar k = 0; k < SK_WT_DW / SK_WT_LANE_DW; k++) begin : g_wt_enc
+    wire [SK_WT_LANE_CW-SK_WT_LANE_DW-1:0] check;
+    sk_secded_enc #(
+        .DW(SK_WT_LANE_DW)
+    ) u_enc (
+        .data (wt_rd_data[k*SK_WT_LANE_DW+:SK_WT_LANE_DW]),
+        .check(check)
+    );
+    assign wt_rd_code[k*SK_WT_LANE_CW+:SK_WT_LANE_CW] = {
+      check, wt_rd_data[k*SK_WT_LANE_DW+:SK_WT_LANE_DW]
+    };
+  end
   wire wrow_valid;
   wire [2:0] wrow_idx;
   wire [SK_NARR*SK_NCOL*SK_U_W-1:0] wrow_u;
@@ -109,14 +140,16 @@ module tb_xform;
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
-      .act_rd_data    (act_rd_data),
+      .act_rd_data    (act_rd_code),
+      .act_rd_slot    (act_rd_slot),
+      .act_rd_tag     (act_rd_tag),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
       .vb_wr_data     (vb_wr_data),
       .wx_valid       (wx_valid),
       .wx_row         (wx_row),
-      .wt_rd_data     (wt_rd_data),
+      .wt_rd_data     (wt_rd_code),
       .wrow_valid     (wrow_valid),
       .wrow_idx       (wrow_idx),
       .wrow_u         (wrow_u),
@@ -125,6 +158,7 @@ module tb_xform;
       .xf_err_src     (xf_err_src),
       .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
+      .xf_err_tag     (xf_err_tag),
       .xf_err_syndrome(xf_err_syndrome)
   );
 
@@ -195,12 +229,33 @@ module tb_xform;
   int writes_seen;
   bit accepted_q;
 
+  // Read enables and returned-read slots of the last cycles, by cycle mod 8.
+  // The V word of a window is written 3 cycles after its read data returns.
+  bit read_hist[8];
+  int slot_hist[8];
+  bit tag_hist[8];
+
   always @(posedge clk) begin
     cycle++;
     accepted_q <= vf_valid & vf_ready & ~rst;
     if (!rst) begin
       if (vf_valid && vf_ready) accept_cycle = cycle;
       reads += longint'($countones(act_rd_en));
+      read_hist[cycle%8] = |act_rd_en;
+      slot_hist[cycle%8] = int'(act_rd_slot);
+      tag_hist[cycle%8] = act_rd_tag;
+      if (vb_wr_en && read_hist[(cycle-5)%8]) begin
+        check(slot_hist[(cycle-3)%8] == int'(vb_wr_addr[SK_SLOT_W-1:0]), $sformatf(
+              "act_rd_slot %0d with the read data of the window of slot %0d",
+              slot_hist[(cycle-3)%8],
+              vb_wr_addr[SK_SLOT_W-1:0]
+              ));
+        check(tag_hist[(cycle-3)%8] == vb_wr_half, $sformatf(
+              "act_rd_tag %0d with the read data of a window written to V half %0d",
+              tag_hist[(cycle-3)%8],
+              vb_wr_half
+              ));
+      end
       if (vb_wr_en) begin
         vbuf[vb_wr_half][vb_wr_addr] = vb_wr_data;
         vbuf_writes[vb_wr_half][vb_wr_addr]++;
