@@ -10,13 +10,18 @@ class sk_tests_one;
   // -------------------------------------------------------------------------
   // Runs one packed 3x3 layer, checks it against the model and prints its
   // cycle counts. +H +W +C +K +PAD size it, +RLAT and +WLAT set the memory
-  // latencies and +BP=1 adds backpressure.
+  // latencies, +BP=1 adds backpressure and +EXTREME=1 sets every input and
+  // weight to -128, which drives interior accumulations to their largest
+  // magnitude. The bias then cancels the interior sum with a unit multiplier
+  // and no shift, so an interior output is 0 only when the whole 32-bit sum
+  // is exact.
   static task one_layer(sk_tests tests);
     sk_env           env = tests.env;
     sk_layer         layer = new("one");
     sk_layer         jobs                [$];
     int unsigned     pad = 1;
     int unsigned     backpressure = 0;
+    int unsigned     extreme = 0;
     int unsigned     job_cycles;
     int unsigned     busy_cycles;
     longint unsigned ideal;
@@ -40,6 +45,7 @@ class sk_tests_one;
     void'($value$plusargs("RLAT=%d", env.mem.read_latency));
     void'($value$plusargs("WLAT=%d", env.mem.write_latency));
     void'($value$plusargs("BP=%d", backpressure));
+    void'($value$plusargs("EXTREME=%d", extreme));
     if (backpressure != 0) env.mem.set_backpressure(50, 95);
 
     layer.op            = (pad != 0) ? 2'd1 : 2'd0;
@@ -50,6 +56,24 @@ class sk_tests_one;
     layer.out_pix_slack = 0;
     layer.out_row_slack = 0;
     layer.build();
+    if (extreme != 0) begin
+      foreach (layer.in_t[i]) layer.in_t[i] = 8'h80;
+      for (int unsigned kk = 0; kk < layer.k; kk++) begin
+        for (int unsigned cc = 0; cc < layer.c; cc++) begin
+          int unsigned base = ((kk / 8) * layer.cb_count + cc / 8) * sk_reg::dense3_block_bytes
+                            + (cc % 8) * 72 + (kk % 8) * 9;
+          for (int unsigned tap = 0; tap < 9; tap++) layer.wt[base+tap] = 8'h80;
+        end
+      end
+      for (int unsigned kk = 0; kk < layer.k; kk++) begin
+        int bias = -int'(layer.c * 9 * 16384);
+        for (int b = 0; b < 4; b++) begin
+          layer.par[kk*sk_reg::param_bytes+b]   = 8'(bias >> (8 * b));
+          layer.par[kk*sk_reg::param_bytes+4+b] = (b == 0) ? 8'd1 : 8'd0;
+        end
+        layer.par[kk*sk_reg::param_bytes+8] = 8'd0;
+      end
+    end
     env.load(layer);
     sk_report::note(layer.describe());
     sk_report::note($sformatf("memory: %s", env.mem.describe()));
