@@ -178,13 +178,9 @@ module sk_dma_wt (
 
   always @(posedge clk) begin
     if (accept) begin
-      half_reg      <= wf_half;
-      kb0_reg       <= wf_kb0;
-      nkb_reg       <= wf_nkb;
-      cb0_reg       <= wf_cb0;
-      ncb_reg       <= wf_ncb;
-      with_rows_reg <= wf_rows;
-      with_par_reg  <= wf_par;
+      half_reg <= wf_half;
+      kb0_reg  <= wf_kb0;
+      nkb_reg  <= wf_nkb;
     end
     if (state_reg == W_SETUP) begin
       nch_reg     <= nch_full[6:0];
@@ -198,6 +194,16 @@ module sk_dma_wt (
           {{(BEATS_W - 6) {1'b0}}, nch_reg[6:1]} + {{(BEATS_W - 1) {1'b0}}, nch_reg[0]} :
           {BEATS_W{1'b0}};
       rows_reg <= with_rows_reg ? {block_count, 3'd0} : {ROWS_W{1'b0}};
+    end
+  end
+
+  // Row range and parts of the fill
+  always @(posedge clk) begin
+    if (accept) begin
+      cb0_reg       <= wf_cb0;
+      ncb_reg       <= wf_ncb;
+      with_rows_reg <= wf_rows;
+      with_par_reg  <= wf_par;
     end
   end
 

@@ -124,6 +124,7 @@ module sk_xform_in (
   reg [CBL_W-1:0] cb_local_reg;
 
   reg act_half_reg;
+  reg v_dest_reg;
   reg v_half_reg;
   reg [3:0] ntiles_reg;
   reg [3:0] ncb_reg;
@@ -137,7 +138,7 @@ module sk_xform_in (
   reg [NSTAGE:1] valid_pipe_reg;
   reg [NSTAGE:1] last_pipe_reg;
   reg [ST_ACT:1] act_half_pipe_reg;
-  reg [ST_WR:1] v_half_pipe_reg;
+  reg [ST_WR-1:1] v_half_pipe_reg;
   reg [NSTAGE*SK_SLOT_W-1:0] slot_pipe_reg;
   reg [ST_WR*CBL_W-1:0] cb_local_pipe_reg;
 
@@ -160,7 +161,7 @@ module sk_xform_in (
       slot_reg     <= {SK_SLOT_W{1'b0}};
       cb_local_reg <= {CBL_W{1'b0}};
       act_half_reg <= 1'b0;
-      v_half_reg   <= 1'b0;
+      v_dest_reg   <= 1'b0;
     end else begin
       empty_reg <= 1'b0;
 
@@ -171,7 +172,7 @@ module sk_xform_in (
         slot_reg     <= {SK_SLOT_W{1'b0}};
         cb_local_reg <= {CBL_W{1'b0}};
         act_half_reg <= vf_act_half;
-        v_half_reg   <= vf_v_half;
+        v_dest_reg   <= vf_v_half;
       end else begin
         if (issue_reg) begin
           if (slot_end) begin
@@ -211,14 +212,16 @@ module sk_xform_in (
       valid_pipe_reg    <= {NSTAGE{1'b0}};
       last_pipe_reg     <= {NSTAGE{1'b0}};
       act_half_pipe_reg <= {ST_ACT{1'b0}};
-      v_half_pipe_reg   <= {ST_WR{1'b0}};
+      v_half_pipe_reg   <= {(ST_WR - 1) {1'b0}};
+      v_half_reg        <= 1'b0;
       slot_pipe_reg     <= {NSTAGE * SK_SLOT_W{1'b0}};
       cb_local_pipe_reg <= {ST_WR * CBL_W{1'b0}};
     end else begin
       valid_pipe_reg    <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
       last_pipe_reg     <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
       act_half_pipe_reg <= {act_half_pipe_reg[ST_ACT-1:1], act_half_reg};
-      v_half_pipe_reg   <= {v_half_pipe_reg[ST_WR-1:1], v_half_reg};
+      v_half_pipe_reg   <= {v_half_pipe_reg[ST_WR-2:1], v_dest_reg};
+      v_half_reg        <= v_half_pipe_reg[ST_WR-1];
       slot_pipe_reg     <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
       cb_local_pipe_reg <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
     end
@@ -526,7 +529,7 @@ module sk_xform_in (
   end
 
   assign vb_wr_en = valid_pipe_reg[ST_WR];
-  assign vb_wr_half = v_half_pipe_reg[ST_WR];
+  assign vb_wr_half = v_half_reg;
   assign vb_wr_addr = {
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W], slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W]
   };
