@@ -134,6 +134,7 @@ module sk_xform_in (
   reg [CBL_W-1:0] cb_local_reg;
 
   reg act_half_reg;
+  reg v_dest_reg;
   reg v_half_reg;
   reg [3:0] ntiles_reg;
   reg [3:0] ncb_reg;
@@ -150,7 +151,8 @@ module sk_xform_in (
   reg [NSTAGE:1] last_pipe_reg;
   reg [ST_REQ:1] act_half_pipe_reg;
   reg [ST_REQ:1] act_half_par_pipe_reg;
-  reg [NSTAGE:1] v_half_pipe_reg;
+  reg [ST_WR-1:1] v_half_pipe_reg;
+  reg [ST_VSUM:ST_WR+1] v_tag_pipe_reg;
   reg [NSTAGE*SK_SLOT_W-1:0] slot_pipe_reg;
   reg [ST_WR*CBL_W-1:0] cb_local_pipe_reg;
   reg [ST_WR:1] v_addr_par_pipe_reg;
@@ -174,7 +176,7 @@ module sk_xform_in (
       slot_reg     <= {SK_SLOT_W{1'b0}};
       cb_local_reg <= {CBL_W{1'b0}};
       act_half_reg <= 1'b0;
-      v_half_reg   <= 1'b0;
+      v_dest_reg   <= 1'b0;
     end else begin
       empty_reg <= 1'b0;
 
@@ -185,7 +187,7 @@ module sk_xform_in (
         slot_reg     <= {SK_SLOT_W{1'b0}};
         cb_local_reg <= {CBL_W{1'b0}};
         act_half_reg <= vf_act_half;
-        v_half_reg   <= vf_v_half;
+        v_dest_reg   <= vf_v_half;
       end else begin
         if (issue_reg) begin
           if (slot_end) begin
@@ -222,7 +224,7 @@ module sk_xform_in (
   };
   wire cmd_par = ^{
     act_half_reg,
-    v_half_reg,
+    v_dest_reg,
     ntiles_reg,
     ncb_reg,
     region_ty0_reg,
@@ -251,7 +253,7 @@ module sk_xform_in (
   // from the issue counters and travel with it to the write. The read half
   // gets its own parity bit, checked with the bank requests, because a fill
   // can be taken while the windows of the one before are still in flight.
-  wire v_addr_par_next = ^{issue_reg, cb_local_reg, slot_reg, v_half_reg};
+  wire v_addr_par_next = ^{issue_reg, cb_local_reg, slot_reg, v_dest_reg};
   wire act_half_par_next = ~act_half_reg;
 
   always @(posedge clk) begin
@@ -260,7 +262,9 @@ module sk_xform_in (
       last_pipe_reg         <= {NSTAGE{1'b0}};
       act_half_pipe_reg     <= {ST_REQ{1'b0}};
       act_half_par_pipe_reg <= {ST_REQ{1'b0}};
-      v_half_pipe_reg       <= {NSTAGE{1'b0}};
+      v_half_pipe_reg       <= {(ST_WR - 1) {1'b0}};
+      v_half_reg            <= 1'b0;
+      v_tag_pipe_reg        <= {(ST_VSUM - ST_WR) {1'b0}};
       slot_pipe_reg         <= {NSTAGE * SK_SLOT_W{1'b0}};
       cb_local_pipe_reg     <= {ST_WR * CBL_W{1'b0}};
       v_addr_par_pipe_reg   <= {ST_WR{1'b0}};
@@ -269,7 +273,9 @@ module sk_xform_in (
       last_pipe_reg         <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
       act_half_pipe_reg     <= {act_half_pipe_reg[ST_REQ-1:1], act_half_reg};
       act_half_par_pipe_reg <= {act_half_par_pipe_reg[ST_REQ-1:1], act_half_par_next};
-      v_half_pipe_reg       <= {v_half_pipe_reg[NSTAGE-1:1], v_half_reg};
+      v_half_pipe_reg       <= {v_half_pipe_reg[ST_WR-2:1], v_dest_reg};
+      v_half_reg            <= v_half_pipe_reg[ST_WR-1];
+      v_tag_pipe_reg        <= {v_tag_pipe_reg[ST_VSUM-1:ST_WR+1], v_half_reg};
       slot_pipe_reg         <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
       cb_local_pipe_reg     <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
       v_addr_par_pipe_reg   <= {v_addr_par_pipe_reg[ST_WR-1:1], v_addr_par_next};
@@ -609,7 +615,7 @@ module sk_xform_in (
   end
 
   assign vb_wr_en = valid_pipe_reg[ST_WR];
-  assign vb_wr_half = v_half_pipe_reg[ST_WR];
+  assign vb_wr_half = v_half_reg;
   assign vb_wr_addr = {
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W], slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W]
   };
@@ -686,7 +692,7 @@ module sk_xform_in (
   reg [1:0] chunk_live_reg;
   reg [6:0] count_expect_reg[0:1];
 
-  wire wr_tag = v_half_pipe_reg[ST_WR];
+  wire wr_tag = v_half_reg;
   wire [6:0] v_count_expect = count_expect_reg[wr_tag];
   wire v_last_write = vb_wr_en & last_pipe_reg[ST_WR];
   wire req_half_fail = valid_pipe_reg[ST_REQ] &
@@ -718,7 +724,7 @@ module sk_xform_in (
     valid_pipe_reg[ST_WR],
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W],
     slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W],
-    v_half_pipe_reg[ST_WR]
+    v_half_reg
   };
   wire v_count_fail = (v_last_write & (v_count_reg + 7'd1 != v_count_expect)) |
       (vb_wr_en & ~chunk_live_reg[wr_tag]);
@@ -734,7 +740,7 @@ module sk_xform_in (
   end
 
   // A bad command stays bad, so it is reported once per command
-  wire cmd_fail = chunk_live_reg[v_half_reg] & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
+  wire cmd_fail = chunk_live_reg[v_dest_reg] & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -759,7 +765,7 @@ module sk_xform_in (
     req_fail_tag_reg  <= v_half_pipe_reg[ST_REQ];
     v_fail_slot_reg   <= slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W];
     v_fail_tag_reg    <= wr_tag;
-    cmd_fail_tag_reg  <= v_half_reg;
+    cmd_fail_tag_reg  <= v_dest_reg;
   end
 
   wire req_any_fail = (|req_fail_reg) | req_half_fail_reg;
@@ -817,7 +823,7 @@ module sk_xform_in (
       end else begin
         xf_err_kind_reg     <= SK_KIND_IN_SUM;
         xf_err_slot_reg     <= slot_pipe_reg[ST_VSUM*SK_SLOT_W-1-:SK_SLOT_W];
-        xf_err_tag_reg      <= v_half_pipe_reg[ST_VSUM];
+        xf_err_tag_reg      <= v_tag_pipe_reg[ST_VSUM];
         xf_err_syndrome_reg <= {{(32 - SUM_W) {mismatch_diff[SUM_W-1]}}, mismatch_diff};
       end
     end

@@ -108,7 +108,7 @@
         end
         DET_V_HALF:
         if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
-          `SK_DET_IN.v_half_pipe_reg[8] <= ~`SK_DET_IN.v_half_pipe_reg[8];
+          `SK_DET_IN.v_half_reg <= ~`SK_DET_IN.v_half_reg;
           done = 1;
         end
         DET_V_ENABLE:
