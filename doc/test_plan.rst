@@ -114,6 +114,13 @@ detect_decoded                         One flip each in the codeword output
                                        register of the drain, activation and
                                        weight ports: corrected in the reader, no
                                        report, no rewind, exact
+detect_fill_overlap                    A flip of the activation read half: a kind 7
+                                       report from source 22, a rewind, OK and
+                                       exact. An activation double error read by
+                                       the first window of the second pass while
+                                       the first pass's fill is still in flight:
+                                       the second pass's patch is refetched, the
+                                       log names its tile, OK and exact
 deep_channels                          C = 513, 520 and 2,048, pad 0 and 1, K not a
                                        multiple of 8, one tile column and row past the
                                        region shape, so edge regions and sub-blocks

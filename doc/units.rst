@@ -480,9 +480,11 @@ presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
 zero count is answered with ``vf_done`` alone. The banks return codewords
 (``act_rd_data``, 72 bits per bank), which the transform decodes. The data of
-a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
-the window whose activation data returns in the cycle, so that an activation
-double error names its tile.
+a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as
+``xf_act_slot``) is the slot of the window whose activation data returns in
+the cycle, so that an activation double error names its tile. ``act_rd_tag``
+(``xf_act_tag``) and ``xf_err_tag`` give the V half of the fill that the
+returning window or the report belongs to (section 3.3).
 
 The transform takes the next command in the cycle after the last window of
 the current one has been read, so windows of two chunks follow with one idle

@@ -44,12 +44,12 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 691, 314, 912 and 931 | `make test` (`retry_stages`) |
+| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 684, 307, 905 and 924 | `make test` (`retry_stages`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 23 of 30 | `make mutants` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
-| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.7% (209,830 cycles) | `make test` (`rate_c256`) |
-| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,329 cycles) | `make test` (`rate_c512`) |
-| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,420 cycles) | `make test` (`rate_c2048`) |
+| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
+| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
+| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
 
 The requirements set no utilization target for the three deeper layers. The
 known-issues list gives the cause of each figure below 85%.
