@@ -31,8 +31,10 @@ VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style -
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
-              retry_third_failure retry_weight_dbe retry_stages \
-              detect_xform_addr detect_acc_tag detect_decoded \
+              retry_third_failure retry_weight_dbe retry_stages retry_stream \
+              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap \
+              deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
+              rate_c256 rate_c512 rate_c2048 \
               stride_limits vfill_ready_hold \
               fault_campaign
 
@@ -71,7 +73,7 @@ $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f dv/tb/sk_vpi_flip.c $(MODEL_C) -o V$(TB_TOP)
 
 test-top: $(TB_BIN)
-	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)

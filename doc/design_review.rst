@@ -126,9 +126,9 @@ The findings are listed below.
        failing (kb, cb) weight block.
      - ``ram_double_errors`` puts a double error in each RAM, and
        ``retry_stages`` measures the added cycles of an activation refetch.
-       The activation refetch reads the tile's patch for every channel, not
-       one cb, and a weight double error refetches the whole k-group, not
-       the block (both listed as known issues).
+       ``retry_weight_dbe`` checks that a weight double error reads only the
+       failing block again. The activation refetch reads the tile's patch
+       for every channel, not one cb (listed as a known issue).
    * - DR-11
      - 56x56x256 to 256 layer with 150 to 200-cycle write responses. With 8
        writes outstanding and one piece per pixel the layer is write-bound.

@@ -30,7 +30,9 @@ The model tests are listed below (``make test-model``).
 Test                                   Checks
 =====================================  ===============================================
 test_model.py, ConvInteger             int32 accumulations against onnxruntime on the
-                                       layers in ``dv/tests/cases``
+                                       layers in ``dv/tests/cases``, among them C =
+                                       2,048 with every input -128, which reaches the
+                                       largest accumulation of either sign
 test_model.py, Winograd                Winograd accumulations equal direct ones
 test_model.py, requantization          7.2 against Python integers, extremes included
 =====================================  ===============================================
@@ -100,13 +102,19 @@ retry_third_failure                    One partial sum flipped in the last pass 
                                        entries, every earlier pass written once and
                                        the last pass not at all (DR-2, DR-16)
 retry_weight_dbe                       A lane failure, then a weight double error
-                                       read by the rerun: the k-group is refetched
-                                       and the job ends OK and exact
+                                       read by the rerun: the failing (kb, cb)
+                                       block alone is read again and the job ends
+                                       OK and exact
 retry_stages                           One transient in V fill, accumulate and
                                        drain, and one activation double error, on a
                                        12x12x64 to 64 layer: OK, exact, and the
                                        added cycles printed and held to two passes
                                        plus one refetch (DR-8, DR-10)
+retry_stream                           C = 520 and 600 (streamed rows): a lane
+                                       failure in the second pass, and a double
+                                       error in a streamed row after its first
+                                       write. Each job ends OK and exact, and a
+                                       rerun pass streams its rows again
 detect_xform_addr                      One flip each in an activation read address
                                        and enable, the V fill command, the slot
                                        issue counter, and the V write address,
@@ -121,6 +129,35 @@ detect_decoded                         One flip each in the codeword output
                                        register of the drain, activation and
                                        weight ports: corrected in the reader, no
                                        report, no rewind, exact
+detect_fill_overlap                    A flip of the activation read half: a kind 7
+                                       report from source 22, a rewind, OK and
+                                       exact. An activation double error read by
+                                       the first window of the second pass while
+                                       the first pass's fill is still in flight:
+                                       the second pass's patch is refetched, the
+                                       log names its tile, OK and exact
+deep_channels                          C = 513, 520 and 2,048, pad 0 and 1, K not a
+                                       multiple of 8, one tile column and row past the
+                                       region shape, so edge regions and sub-blocks
+                                       are partial
+region_bounds                          C on both sides of every region-shape boundary
+                                       of the bank rule (320 and 321, 544 and 545, 904
+                                       and 905, 1,360 and 1,361), shaped as above
+deep_extremes                          C = 2,048 with every input -128 and filters of
+                                       all -128 or all 127, parameters centred on the
+                                       largest accumulations, so an error below 128
+                                       shows in the int8 output
+dim_limits                             W = 4,096 with H of 2 and 3, H = 4,096 with W
+                                       of 3 and 4, K = 4,096 with C of 1 and 3
+thin_layers                            H or W of 1 and 2 with pad 1 across region
+                                       shapes and up to C = 2,048, and C = 1
+wide_random                            Rings of 12 layers drawn over the whole space
+                                       (C to 2,048, K to 4,096, H and W to 300), each
+                                       favouring deep C, large K, large H or W, or
+                                       none, within a cycle estimate
+rate_c256, rate_c512, rate_c2048       Utilization of 28x28x256 to 256, 14x14x512 to
+                                       512 and 14x14x2,048 to 64, pad 1, memory
+                                       latency 40 cycles, printed as information
 stride_limits                          Pixel strides of 2^16 bytes and more: row
                                        strides one below the product and products
                                        past 2^32 end with BAD_STRIDE, exact row
@@ -131,6 +168,19 @@ vfill_ready_hold                       Transform ready held low for random stret
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
+
+The tests from deep_channels to rate_c2048 run their jobs one at a time,
+except wide_random, which keeps a ring full. Each of those single jobs also
+checks that BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight
+block) pair takes the arrays for exactly one cycle. Backpressure is on in every
+one of these tests except the rate tests, whose memory never stalls, as in
+dense_target.
+
+``one_layer`` runs a single packed layer whose H, W, C, K, pad and memory
+latencies come from plusargs (``+H= +W= +C= +K= +PAD= +RLAT= +WLAT=``, and
+``+BP=1`` for backpressure). It checks the output against the model and
+prints the job and busy cycles. It is a measuring aid and is not part of
+``make test``.
 
 2.4 Mutants
 -----------

@@ -65,7 +65,8 @@ A k-group is n_kb consecutive kbs whose weights are held in one weight half,
 with n_kb = max(1, min(8, floor(64 / CB))). It is looked up from CB (CB up to 8
 gives 8, 9 gives 7, 10 gives 6, 11 and 12 give 5, 13 to 16 give 4, 17 to 21 give
 3, 22 to 32 give 2, and above that 1). The last k-group of a layer can hold
-fewer kbs.
+fewer kbs. Above CB = 64 the 8 x CB weight rows of one kb do not fit a half,
+so the layer streams its weights (section 2.3).
 
 A sub-block is up to 8 tiles of one region. The region's tiles are visited in
 Z-Morton order (tile x bit 0 is the lowest index bit, then y bit 0, x bit 1, y
@@ -76,7 +77,11 @@ position of a tile in its sub-block is its slot (0 to 7).
 
 A pass is one sub-block times one k-group, summed over all cbs. It is the unit
 of commit and retry. A chunk is up to 8 consecutive cbs of a pass. Its V
-values fill one V half.
+values fill one V half. A pass has n = ceil(CB / 8) chunks, whose sizes differ
+by at most one cb. With q = floor(CB / n) and r = CB - n q, the first r chunks
+hold q + 1 cbs and the others q (CB = 33 gives 7, 7, 7, 6 and 6). Chunks of
+equal size let the V fill of each chunk run under the array work of the one
+before it (section 4.9).
 
 2.2 Loop nest
 -------------
@@ -87,7 +92,36 @@ block. A block occupies the arrays for 8 cycles, one per slot. Slots beyond the
 sub-block's tile count are idle cycles. When the layer has one k-group its
 weights are loaded once per job.
 
-2.3 Activation bank mapping
+A deep layer (CB above 64) walks the same nest with one kb per k-group. Its
+region shape follows from CB like any other layer, so CB 65 to 68 gives 8X4
+regions, 69 to 113 gives 4X4, 114 to 170 gives 4X2 and 171 to 256 gives 2X2.
+A 2X2 region holds 4 tiles, so its passes keep slots 4 to 7 idle. Only the
+weight rows move differently. The k-group fill loads just the parameters,
+while the rows stream once per pass.
+
+2.3 Weight streaming
+--------------------
+
+A streamed layer fetches the weight rows of every pass in pieces of up to 64
+cbs of the pass's kb. Piece j of a pass holds cbs 64 j to min(CB, 64 j + 64) - 1,
+and cb is at rows 8 (cb mod 64) to 8 (cb mod 64) + 7 of its half. A layer with
+CB above 64 thus takes 2 to 4 pieces per pass. The pieces of all passes form
+one sequence in pass order, and piece n goes to weight half n mod 2. The fill
+of the next piece runs into the other half while the arrays work through the
+current one. The issue takes a piece only after its fill has ended and
+releases its half once the read of its last row has been presented. So the
+half is refilled while the other piece is read, with no wait for a commit.
+
+Each weight block of a piece (576 bytes) serves the 8 cycles of one block on
+the arrays, while the bus carries 32 bytes per cycle. A streamed pass is
+therefore bound by the weight fetch at no more than 8 x 32 / 576 = 44% of the
+multipliers, and at half of that in 2X2 regions, whose passes hold 4 tiles.
+
+The parameters of a streamed layer stay with the k-group (one kb) and use the
+parameter half of the k-group's sequence, released when the last pass of the
+k-group commits, as for a resident layer.
+
+2.4 Activation bank mapping
 ---------------------------
 
 The activation half of a region holds the region's patch. Region-local pixel
@@ -165,7 +199,11 @@ listed below.
 
 Every rerun refills V from chunk 0 of the commit point, so a held V half is
 never reused (a later chunk can have replaced it, and a bad V word with good
-ECC would fail on every rerun). The refetches made in step 3 are listed below.
+ECC would fail on every rerun). The accumulate of a chunk can start on
+``vf_near``, before the checks of its fill have ended (section 4.9), so a V
+fill failure can be reported after its pass has begun to accumulate. It is
+handled like any other failure of the pass. The refetches made in step 3 are
+listed below.
 
 =============================  ==============================================
 Double error in                Refetch before the rewind
@@ -173,15 +211,32 @@ Double error in                Refetch before the rewind
 Activation RAM                 The 4 x 4 input patch of the tile whose window
                                read the word, all channels, into the held
                                activation half
-Weight or parameter RAM        The whole k-group's weights and parameters
-                               into the held weight and parameter half
+Weight RAM, resident k-group   The (kb, cb) block that holds the failing row,
+                               576 bytes, into its 8 rows of the held half
+Weight RAM, streamed rows      None, because the rerun streams the rows of
+                               its pass again
+Parameter RAM                  The k-group's parameters into the held
+                               parameter half
 =============================  ==============================================
 
 The activation refetch reads whole pixels, because the DMA packer writes
-whole pixels. A patch of one cb would need a run type of its own. The weight
-refetch costs a k-group fill (37 KB and about 1,200 cycles on the target
-layer) where the failing (kb, cb) block alone would cost 576 bytes. It moves
-to the block once the weight fill command takes a cb range.
+whole pixels. A patch of one cb would need a run type of its own. The block
+of a failing weight row is block b = r / 8 of its half, where r is the row
+in the report's syndrome. The k-group's rows are stored in DRAM order, so
+the refetch is a fill of one block with ``wf_kb0`` = kb0 of the pass,
+``wf_cb0`` = b and ``wf_row0`` = 8 b (section 4.6). A weight block and a
+parameter refetch count as one kind, so when both are found in one attempt
+the second is refetched in the next attempt.
+
+The rows of a streamed pass (section 2.3) are released as they are read, so
+a rerun must stream them again. A rewind of a streamed layer waits until the
+DMA's weight client is idle. It then restarts the piece sequence as at job
+start, with the piece fetch at cb 0 of the commit point (``st_ptr_reg`` and
+``st_cb0_reg`` in sk_seq_fill) and the piece counts of the fetch
+(``st_seq_reg``, ``st_done_seq_reg``) and of the issue (``next_st_seq_reg``,
+``st_rel_reg``) at zero. Pieces fetched for later passes are dropped and
+fetched again in pass order. The parameters of a streamed layer stay in the
+k-group's held half and need no refetch.
 
 The third failure of one pass stops the job (section 3.2) with status FAULT
 and the source of the report that charged it as suspect. A double error in a
@@ -201,12 +256,12 @@ V fill         Input-transform check, input address check or activation
                flight, the quiet time and a V fill, plus the patch refetch
 Accumulate     Lane relation, V parity, tag parity, V, weight or
                accumulator double error. The failing pass's accumulate
-               progress, the quiet time and a V fill, plus the k-group
+               progress, the quiet time and a V fill, plus the block
                refetch for weights
 Drain          Lane relation, update count, output-transform check,
                accumulator, staging or parameter double error. The failing
                pass's whole accumulate, the next pass's progress, the quiet
-               time and a V fill, plus the k-group refetch for parameters
+               time and a V fill, plus the parameter refetch
 =============  ============================================================
 
 3.2 Stop
@@ -230,13 +285,17 @@ register between the two is seen. The checks are listed below.
 Register                        Check
 ==============================  ==========================================
 V fill command held by the      Parity formed when the command is taken,
-input transform                 checked in every cycle of the chunk
+input transform                 checked in every cycle until the chunk's
+                                last V write
 Window issue counters (slot,    The V writes of a chunk are counted and
-cb)                             compared with ``vf_ntiles`` x ``vf_ncb``
-                                at the last write, and a V write outside a
-                                chunk fails
+cb)                             compared at the last write with
+                                ``vf_ntiles`` x ``vf_ncb``, kept per V half
+                                when the command is taken, and a V write
+                                into a half with no chunk in flight fails
 Activation read request (bank   Parity per bank formed with the request,
 enable and address)             checked as it is presented to the bank
+Activation read half            An inverted copy carried with the window,
+                                checked with the bank requests
 V write enable, address and     Parity formed from the issue counters,
 half                            carried with the window, checked at the
                                 write
@@ -251,8 +310,12 @@ Accumulator write request       Parity formed from the checked add-stage
 A failure is reported with kind 7 (address or tag parity). The input
 transform reports with source 22 and a syndrome that holds the failing bank
 requests in bits 15:0, the V write parity in bit 16, the V write count in
-bit 17 and the command parity in bit 18. A bad command is reported once per
-chunk. The accumulate stage reports with source 25, the slot and pass read
+bit 17, the command parity in bit 18 and the read half in bit 19. A bad
+command is reported once per chunk. Two V fills can be in flight, so every
+report of the input transform, and the slot of every activation read, carries
+the V half of its fill as a tag (``xf_err_tag``, ``act_rd_tag``). The
+sequencer charges the older fill in flight when the tag equals the V half of
+the next ``vf_done`` and the newer one otherwise. The accumulate stage reports with source 25, the slot and pass read
 from the failing tag itself, and a syndrome that holds the read request
 check in bit 0, the add check in bit 1 and the write check in bit 2. A flip
 in the pass field can charge another pass than the item's. The recovery
@@ -323,7 +386,7 @@ reads and is only requested while no job runs.
 (``af_iy0``, ``af_ix0``) (signed) and whose size is ``af_rows`` x ``af_cols``
 pixels (at most 18 x 18). The DMA reads the pixels of the patch that lie in the
 input tensor, zero-fills channels C to 8 CB - 1, and writes every word (pixel,
-cb) through ``act_wr_*`` with the mapping of section 2.3, up to 16 words per
+cb) through ``act_wr_*`` with the mapping of section 2.4, up to 16 words per
 cycle in distinct banks. ``af_done`` pulses when the last word has been
 presented to the scratchpad. ``af_ly0`` and ``af_lx0`` are the half's local
 pixel at the patch origin. They are 0 for a region fill. A refetch sets them
@@ -334,17 +397,40 @@ multiple of 32 must sustain 32 bytes per cycle.
 4.6 Weight fill (sk_seq and sk_dma)
 -----------------------------------
 
-``wf_*`` fills weight half ``wf_half`` with the k-group of kbs ``wf_kb0`` to
-``wf_kb0 + wf_nkb - 1`` and parameter half ``wf_half`` with its channels. The
-blocks of a k-group are contiguous in DRAM from WT_ADDR + wf_kb0 x CB x 576.
-Row r of the half (r = ((kb - wf_kb0) x CB + cb) x 8 + ci) holds the 72 bytes of
-input channel ci of block (kb, cb), byte 0 in bits 7:0, so filter co tap t is
-byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8 kb + 7,
-channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0], bias[31:0]}
-(bias in the low bits). Channels at or above K are written as zero and not
-read. ``wf_done`` pulses when the last row and parameter word have been
-presented. A weight refetch is a fill of a held half with the k-group it
-already holds.
+``wf_*`` fills weight half ``wf_half`` from row ``wf_row0`` with cbs
+``wf_cb0`` to ``wf_cb0 + wf_ncb - 1`` of kbs ``wf_kb0`` to ``wf_kb0 + wf_nkb -
+1`` when ``wf_rows`` is set, and parameter half ``wf_half`` with the channels
+of those kbs when ``wf_par`` is set. The sequencer sends the kinds of fill
+listed below. A streamed layer sends the parameter fill in place of the
+k-group fill, and the two refetches of section 3.1 rewrite part of a held
+half.
+
+==========  ======  ========  ======  =======  ======  =======  =============
+Fill        wf_cb0  wf_ncb    wf_nkb  wf_rows  wf_par  wf_row0  Halves
+                                                                alternate per
+==========  ======  ========  ======  =======  ======  =======  =============
+K-group     0       CB        n_kb    1        1       0        k-group
+Parameters  0       0         1       0        1       0        k-group
+Piece       64 j    up to 64  1       1        0       0        piece
+Block       b       1         1       1        0       8 b      held half
+refetch
+Parameter   0       0         n_kb    0        1       0        held half
+refetch
+==========  ======  ========  ======  =======  ======  =======  =============
+
+The blocks of one fill are contiguous in DRAM from WT_ADDR + (wf_kb0 x CB +
+wf_cb0) x 576, because a fill covers either whole kbs or part of one kb. A
+block refetch names block b of its k-group's half as cb b of kb kb0, which
+gives the same address for any b below n_kb x CB. Row r of the half (r =
+``wf_row0`` + ((kb - wf_kb0) x wf_ncb + cb - wf_cb0) x 8 + ci) holds the 72
+bytes of input channel ci of block (kb, cb), byte 0 in bits 7:0, so filter co
+tap t is byte co x 9 + t. Parameter word kb - wf_kb0 holds channels 8 kb to 8
+kb + 7, channel j at bits ``[j x 70 +: 70]`` as {shift[5:0], mult[31:0],
+bias[31:0]} (bias in the low bits). Channels at or above K are written as zero
+and not read. ``wf_done`` pulses when the last row and parameter word have
+been presented. The DMA runs one weight fill at a time, so each ``wf_done``
+belongs to the last fill taken. K-group fills go first when both kinds are
+ready.
 
 4.7 Write-out (sk_seq and sk_dma)
 ---------------------------------
@@ -394,9 +480,36 @@ presented. Every ``xf_err_*`` report of a chunk arrives no later than its
 ``vf_done``. ``vf_ntiles`` and ``vf_ncb`` are at most 8, and a command with a
 zero count is answered with ``vf_done`` alone. The banks return codewords
 (``act_rd_data``, 72 bits per bank), which the transform decodes. The data of
-a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as ``xf_act_slot``) is the slot of
-the window whose activation data returns in the cycle, so that an activation
-double error names its tile.
+a disabled bank is ignored. ``act_rd_slot`` (to the sequencer as
+``xf_act_slot``) is the slot of the window whose activation data returns in
+the cycle, so that an activation double error names its tile. ``act_rd_tag``
+(``xf_act_tag``) and ``xf_err_tag`` give the V half of the fill that the
+returning window or the report belongs to (section 3.3).
+
+The transform takes the next command in the cycle after the last window of
+the current one has been read, so windows of two chunks follow with one idle
+cycle and their dones come in command order. The sequencer keeps at most two
+fills in flight. The first V write of a command comes exactly SK_VF_WR_LAT (9)
+cycles after it is taken. ``vf_near`` pulses once per command, exactly
+SK_VF_NEAR (4) cycles before its last V write is presented (for a command
+with a zero count, 4 cycles before the write it would have had last).
+
+Both halves of the V buffer are single-port, so the reads of a chunk and the
+writes of the fill into the same half must never overlap. The sequencer keeps
+them apart by timing alone:
+
+* A half is released at slot 1 of the last block of the chunk that reads it.
+  The next fill into that half is taken 3 cycles after the slot at the
+  earliest, so its first write comes one cycle after the block's last read.
+* The first block of a chunk starts in the cycle after ``vf_near`` of its
+  fill at the earliest. Its first read then comes two cycles after the fill's
+  last write (SK_SPAD_WR_LAT).
+
+With one kb per k-group a chunk of 8 cbs keeps the arrays busy for 64 cycles
+and its fill also takes 64 cycles, so these two rules let the fill of every
+chunk run under the array work of the chunk before it. Where the chunks of a
+pass differ in size, the first chunk of the next pass is one cb larger than
+the last chunk before it, which costs about 8 cycles per pass.
 
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------

@@ -53,6 +53,11 @@ module sk_seq (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
+    wf_row0,
     wf_done,
     wo_valid,
     wo_ready,
@@ -82,6 +87,7 @@ module sk_seq (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     wt_rd_en,
     wt_rd_half,
     wt_rd_row,
@@ -120,6 +126,8 @@ module sk_seq (
     xf_err_slot,
     xf_err_syndrome,
     xf_act_slot,
+    xf_act_tag,
+    xf_err_tag,
     cl_err_valid,
     cl_err_src,
     cl_err_kind,
@@ -142,6 +150,7 @@ module sk_seq (
   localparam integer PTR_W = RING_AW + 1;
   localparam integer SEQ_W = 2;
   localparam integer LOC_W = 3;
+  localparam integer BLOCK_W = SK_WT_AW - 3;  // weight block of a store half
   localparam integer RCNT_W = 2 * SK_TILE_W;
   localparam integer TILES_W = SK_SLOTS * SK_TILE_W;
 
@@ -215,6 +224,11 @@ module sk_seq (
   output wire wf_half;
   output wire [SK_KB_W-1:0] wf_kb0;
   output wire [SK_NKB_W-1:0] wf_nkb;
+  output wire [SK_CB_W-1:0] wf_cb0;
+  output wire [SK_NCB_W-1:0] wf_ncb;
+  output wire wf_rows;
+  output wire wf_par;
+  output wire [SK_WT_AW-1:0] wf_row0;
   input wire wf_done;
   output wire wo_valid;
   input wire wo_ready;
@@ -244,6 +258,7 @@ module sk_seq (
   output wire [SK_CB_W-1:0] vf_cb0;
   output wire [3:0] vf_ncb;
   input wire vf_done;
+  input wire vf_near;
   output wire wt_rd_en;
   output wire wt_rd_half;
   output wire [SK_WT_AW-1:0] wt_rd_row;
@@ -282,6 +297,8 @@ module sk_seq (
   input wire [SK_SLOT_W-1:0] xf_err_slot;
   input wire [31:0] xf_err_syndrome;
   input wire [SK_SLOT_W-1:0] xf_act_slot;
+  input wire xf_act_tag;
+  input wire xf_err_tag;
   input wire cl_err_valid;
   input wire [SK_SRC_W-1:0] cl_err_src;
   input wire [SK_KIND_W-1:0] cl_err_kind;
@@ -473,6 +490,9 @@ module sk_seq (
   wire [          1:0] side_w_log;
   wire [          1:0] side_h_log;
   wire                 one_kgroup;
+  wire                 stream;
+  wire [          3:0] chunk_cb;
+  wire [          4:0] chunk_big;
 
   sk_seq_cfg u_cfg (
       .clk          (clk),
@@ -507,7 +527,10 @@ module sk_seq (
       .region_count (region_count),
       .side_w_log   (side_w_log),
       .side_h_log   (side_h_log),
-      .one_kgroup   (one_kgroup)
+      .one_kgroup   (one_kgroup),
+      .stream       (stream),
+      .chunk_cb     (chunk_cb),
+      .chunk_big    (chunk_big)
   );
 
   // =========================================================================
@@ -565,6 +588,10 @@ module sk_seq (
   wire [     SEQ_W-1:0] act_rel_seq;
   wire [     SEQ_W-1:0] wt_done_seq;
   wire [     SEQ_W-1:0] wt_rel_seq;
+  wire [     SEQ_W-1:0] st_done_seq;
+  wire [     SEQ_W-1:0] st_rel_seq;
+  wire [   RING_AW-1:0] stream_ptr;
+  wire [   SK_KB_W-1:0] stream_kb0;
 
   wire                  fill_af_valid;
   wire                  fill_af_ready;
@@ -579,6 +606,10 @@ module sk_seq (
   wire                  fill_wf_half;
   wire [   SK_KB_W-1:0] fill_wf_kb0;
   wire [  SK_NKB_W-1:0] fill_wf_nkb;
+  wire [   SK_CB_W-1:0] fill_wf_cb0;
+  wire [  SK_NCB_W-1:0] fill_wf_ncb;
+  wire                  fill_wf_rows;
+  wire                  fill_wf_par;
   wire                  fill_wf_done;
 
   sk_seq_fill u_fill (
@@ -598,6 +629,15 @@ module sk_seq (
       .side_w_log  (side_w_log),
       .side_h_log  (side_h_log),
       .one_kgroup  (one_kgroup),
+      .stream      (stream),
+      .rewind      (rewind),
+      .commit_ptr  (commit_ptr),
+      .cfg_cb      (cfg_cb),
+      .walk_ptr    (walk_ptr),
+      .stream_ptr  (stream_ptr),
+      .stream_kb0  (stream_kb0),
+      .st_rel_seq  (st_rel_seq),
+      .st_done_seq (st_done_seq),
       .act_rel_seq (act_rel_seq),
       .wt_rel_seq  (wt_rel_seq),
       .act_done_seq(act_done_seq),
@@ -616,6 +656,10 @@ module sk_seq (
       .wf_half     (fill_wf_half),
       .wf_kb0      (fill_wf_kb0),
       .wf_nkb      (fill_wf_nkb),
+      .wf_cb0      (fill_wf_cb0),
+      .wf_ncb      (fill_wf_ncb),
+      .wf_rows     (fill_wf_rows),
+      .wf_par      (fill_wf_par),
       .wf_done     (fill_wf_done)
   );
 
@@ -623,7 +667,6 @@ module sk_seq (
   // Pass records, V fill, drain and write-out
   // =========================================================================
   wire [         SEQ_W-1:0] v_rel_seq;
-  wire [         SEQ_W-1:0] vf_done_seq;
   wire [       RING_AW-1:0] is_rd_ptr;
   wire [               3:0] is_rd_ntiles;
   wire [      SK_NKB_W-1:0] is_rd_nkb;
@@ -649,7 +692,8 @@ module sk_seq (
   wire                      ref_wt_half;
   wire [       SK_KB_W-1:0] ref_kb0;
   wire [      SK_NKB_W-1:0] ref_nkb;
-  wire [       RING_AW-1:0] vf_pass;
+  wire [       RING_AW-1:0] xf_pass;
+  wire [       RING_AW-1:0] act_pass;
   wire [       RING_AW-1:0] dr_pass;
   wire                      dr_running;
   wire [       RING_AW-1:0] wo_pass;
@@ -672,6 +716,8 @@ module sk_seq (
       .rewind       (rewind),
       .ram_fault    (sp_err_valid),
       .cfg_cb       (cfg_cb),
+      .cfg_chunk_cb (chunk_cb),
+      .cfg_chunk_big(chunk_big),
       .push_valid   (push_valid),
       .push_ready   (push_ready),
       .push_ty0     (push_ty0),
@@ -692,12 +738,13 @@ module sk_seq (
       .act_rel_seq  (act_rel_seq),
       .wt_rel_seq   (wt_rel_seq),
       .v_rel_seq    (v_rel_seq),
-      .vf_done_seq  (vf_done_seq),
       .acc_done_ptr (acc_done_ptr),
       .issue_ptr    (is_rd_ptr),
       .issue_ntiles (is_rd_ntiles),
       .issue_nkb    (is_rd_nkb),
       .issue_wt_seq (is_rd_wt_seq),
+      .stream_ptr   (stream_ptr),
+      .stream_kb0   (stream_kb0),
       .log_ptr      (log_rd_ptr),
       .log_ty0      (log_rd_ty0),
       .log_tx0      (log_rd_tx0),
@@ -715,7 +762,10 @@ module sk_seq (
       .ref_wt_half  (ref_wt_half),
       .ref_kb0      (ref_kb0),
       .ref_nkb      (ref_nkb),
-      .vf_pass      (vf_pass),
+      .xf_tag       (xf_err_tag),
+      .act_tag      (xf_act_tag),
+      .xf_pass      (xf_pass),
+      .act_pass     (act_pass),
       .vf_busy      (vf_busy),
       .dr_pass      (dr_pass),
       .dr_running   (dr_running),
@@ -769,6 +819,9 @@ module sk_seq (
       .rewind        (rewind),
       .halt          (~go),
       .cfg_cb        (cfg_cb),
+      .cfg_chunk_cb  (chunk_cb),
+      .cfg_chunk_big (chunk_big),
+      .stream        (stream),
       .walk_ptr      (walk_ptr),
       .walk_done     (walk_done),
       .rd_ptr        (is_rd_ptr),
@@ -777,7 +830,9 @@ module sk_seq (
       .rd_wt_seq     (is_rd_wt_seq),
       .wt_rel_seq    (wt_rel_seq),
       .wt_done_seq   (wt_done_seq),
-      .vf_done_seq   (vf_done_seq),
+      .st_done_seq   (st_done_seq),
+      .st_rel_seq    (st_rel_seq),
+      .vf_near       (vf_near),
       .commit_ptr    (commit_ptr),
       .v_rel_seq     (v_rel_seq),
       .wx_pass       (wx_pass),
@@ -842,6 +897,8 @@ module sk_seq (
   // =========================================================================
   wire                 ref_act_req;
   wire                 ref_wt_req;
+  wire                 ref_par_req;
+  wire [  BLOCK_W-1:0] ref_req_block;
   wire [  RING_AW-1:0] ref_req_pass;
   wire [SK_SLOT_W-1:0] ref_req_slot;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -856,9 +913,12 @@ module sk_seq (
       .recover      (recovering),
       .halt         ((state_reg == ST_STOP) | (state_reg == ST_FLUSH)),
       .cfg_pad      (cfg_pad),
+      .stream       (stream),
       .units_quiet  (units_quiet),
       .req_act      (ref_act_req),
       .req_wt       (ref_wt_req),
+      .req_par      (ref_par_req),
+      .req_block    (ref_req_block),
       .req_pass     (ref_req_pass),
       .req_slot     (ref_req_slot),
       .ref_ptr      (ref_ptr),
@@ -885,6 +945,10 @@ module sk_seq (
       .fill_wf_half (fill_wf_half),
       .fill_wf_kb0  (fill_wf_kb0),
       .fill_wf_nkb  (fill_wf_nkb),
+      .fill_wf_cb0  (fill_wf_cb0),
+      .fill_wf_ncb  (fill_wf_ncb),
+      .fill_wf_rows (fill_wf_rows),
+      .fill_wf_par  (fill_wf_par),
       .fill_wf_done (fill_wf_done),
       .af_valid     (af_valid),
       .af_ready     (af_ready),
@@ -901,6 +965,11 @@ module sk_seq (
       .wf_half      (wf_half),
       .wf_kb0       (wf_kb0),
       .wf_nkb       (wf_nkb),
+      .wf_cb0       (wf_cb0),
+      .wf_ncb       (wf_ncb),
+      .wf_rows      (wf_rows),
+      .wf_par       (wf_par),
+      .wf_row0      (wf_row0),
       .wf_done      (wf_done)
   );
 
@@ -933,7 +1002,8 @@ module sk_seq (
       .out_err_syndrome(out_err_syndrome),
       .bus_err_valid   (bus_err_valid),
       .bus_err_addr    (bus_err_addr[31:0]),
-      .vf_pass         (vf_pass),
+      .xf_pass         (xf_pass),
+      .act_pass        (act_pass),
       .act_slot        (xf_act_slot),
       .acc_pass        (cl_acc_pass),
       .wx_pass         (wx_pass),
@@ -954,6 +1024,8 @@ module sk_seq (
       .stop_src        (stop_src),
       .ref_act         (ref_act_req),
       .ref_wt          (ref_wt_req),
+      .ref_par         (ref_par_req),
+      .ref_block       (ref_req_block),
       .ref_pass        (ref_req_pass),
       .ref_slot        (ref_req_slot),
       .pending         (log_pending),

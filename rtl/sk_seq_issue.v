@@ -8,6 +8,9 @@ module sk_seq_issue (
     rewind,
     halt,
     cfg_cb,
+    cfg_chunk_cb,
+    cfg_chunk_big,
+    stream,
     walk_ptr,
     walk_done,
     rd_ptr,
@@ -16,7 +19,9 @@ module sk_seq_issue (
     rd_wt_seq,
     wt_rel_seq,
     wt_done_seq,
-    vf_done_seq,
+    st_done_seq,
+    st_rel_seq,
+    vf_near,
     commit_ptr,
     v_rel_seq,
     wx_pass,
@@ -48,6 +53,7 @@ module sk_seq_issue (
   localparam integer SEQ_W = 2;
   localparam integer KB_LOCAL_W = 3;  // kb within a k-group
   localparam integer CB_LOCAL_W = 3;  // cb within a chunk
+  localparam integer PIECE_CB_W = 6;  // cb within a streamed half
   localparam [SK_SLOT_W-1:0] LAST_STEP = {SK_SLOT_W{1'b1}};
 
   // Pipeline stages after the issue decision: weight row read, row to the
@@ -55,6 +61,12 @@ module sk_seq_issue (
   localparam integer WX_STAGE = SK_SPAD_RD_LAT;
   localparam integer VB_STAGE = SK_WX_LAT;
   localparam integer CL_STAGE = SK_WX_LAT + SK_SPAD_RD_LAT;
+
+  // A V half is released at this slot of the last block of its chunk. The
+  // release is seen two cycles after the slot and the next fill is taken a
+  // cycle later at the earliest, so its first V write comes SK_VF_WR_LAT
+  // cycles after that, one cycle after the last V read of the block.
+  localparam integer REL_STEP = SK_SLOTS + VB_STAGE - SK_VF_WR_LAT - 2;
 
   // V side fields carried down the pipeline
   localparam integer VF_PASS = 0;
@@ -76,6 +88,9 @@ module sk_seq_issue (
   input wire rewind;
   input wire halt;
   input wire [SK_CB_W-1:0] cfg_cb;
+  input wire [3:0] cfg_chunk_cb;
+  input wire [4:0] cfg_chunk_big;
+  input wire stream;
   input wire [PTR_W-1:0] walk_ptr;
   input wire walk_done;
   output wire [RING_AW-1:0] rd_ptr;
@@ -84,7 +99,9 @@ module sk_seq_issue (
   input wire [SEQ_W-1:0] rd_wt_seq;
   input wire [SEQ_W-1:0] wt_rel_seq;
   input wire [SEQ_W-1:0] wt_done_seq;
-  input wire [SEQ_W-1:0] vf_done_seq;
+  input wire [SEQ_W-1:0] st_done_seq;
+  output wire [SEQ_W-1:0] st_rel_seq;
+  input wire vf_near;
   input wire [PTR_W-1:0] commit_ptr;
   output wire [SEQ_W-1:0] v_rel_seq;
   output wire [RING_AW-1:0] wx_pass;
@@ -119,6 +136,8 @@ module sk_seq_issue (
   reg next_valid_reg;
   reg [PTR_W-1:0] next_pass_reg;
   reg [SK_CB_W-1:0] next_cb_reg;
+  reg [CB_LOCAL_W-1:0] next_cb_local_reg;
+  reg [4:0] next_chunk_reg;
   reg [KB_LOCAL_W-1:0] next_kb_local_reg;
   reg [SK_WT_AW-1:0] next_row_reg;
   reg [SK_WT_AW-1:0] next_cb_row_reg;
@@ -126,6 +145,7 @@ module sk_seq_issue (
   reg [SK_NKB_W-1:0] next_nkb_reg;
   reg [3:0] next_ntiles_reg;
   reg [SEQ_W-1:0] next_wt_seq_reg;
+  reg [SEQ_W-1:0] next_st_seq_reg;
 
   // Current block (V side)
   reg cur_valid_reg;
@@ -140,13 +160,18 @@ module sk_seq_issue (
 
   reg [SK_SLOT_W-1:0] step_reg;
   reg [SEQ_W-1:0] v_rel_reg;
+  reg [SEQ_W-1:0] v_near_seq_reg;
+  reg [SEQ_W-1:0] st_rel_reg;
 
   wire [SK_CB_W-1:0] next_cb_inc = next_cb_reg + 1'b1;
   wire [SK_WT_AW-1:0] cb_stride = {cfg_cb[SK_WT_AW-4:0], 3'b000};
   wire next_kb_end = ({1'b0, next_kb_local_reg} + 1'b1 == next_nkb_reg);
   wire next_cb_end = (next_cb_inc == cfg_cb);
   wire next_pass_end = next_kb_end & next_cb_end;
-  wire next_chunk_end = next_kb_end & (next_cb_end | (next_cb_reg[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b1}}));
+  wire [3:0] next_chunk_ncb = cfg_chunk_cb + {3'd0, next_chunk_reg < cfg_chunk_big};
+  wire next_chunk_cb_last = ({1'b0, next_cb_local_reg} + 1'b1 == next_chunk_ncb);
+  wire next_chunk_end = next_kb_end & (next_cb_end | next_chunk_cb_last);
+  wire next_piece_end = stream & next_kb_end & (next_cb_end | (&next_cb_reg[PIECE_CB_W-1:0]));
 
   wire pass_ready = (load_ptr_reg != walk_ptr);
   wire stream_end = ~next_valid_reg & walk_done & ~pass_ready;
@@ -159,10 +184,13 @@ module sk_seq_issue (
   wire [SEQ_W-1:0] wt_ahead = next_wt_seq_reg - wt_rel_seq;
   wire [SEQ_W-1:0] wt_filled = wt_done_seq - wt_rel_seq;
   wire [SEQ_W-1:0] v_ahead = cur_vseq_reg - v_rel_reg;
-  wire [SEQ_W-1:0] v_filled = vf_done_seq - v_rel_reg;
+  wire [SEQ_W-1:0] v_filled = v_near_seq_reg - v_rel_reg;
   wire [PTR_W-1:0] acc_ahead = cur_pass_reg - commit_ptr;
+  wire [SEQ_W-1:0] st_ahead = next_st_seq_reg - st_rel_reg;
+  wire [SEQ_W-1:0] st_filled = st_done_seq - st_rel_reg;
 
-  wire wt_ready = (wt_ahead < wt_filled);
+  // Streamed rows also need their own half filled
+  wire wt_ready = (wt_ahead < wt_filled) & (~stream | (st_ahead < st_filled));
   wire v_ready = (v_ahead < v_filled);
   wire acc_ready = (acc_ahead < 2);
 
@@ -180,15 +208,17 @@ module sk_seq_issue (
   // Block walk
   // =========================================================================
   // A rewind restarts the walk at the commit point, the oldest pass whose
-  // records are still in the ring
+  // records are still in the ring, with the V and streamed-row sequences
+  // restarted as at job start
   always @(posedge clk) begin
     if (rst | start | rewind) begin
-      load_ptr_reg   <= rewind ? commit_ptr : {PTR_W{1'b0}};
-      next_valid_reg <= 1'b0;
-      cur_valid_reg  <= 1'b0;
-      step_reg       <= {SK_SLOT_W{1'b0}};
+      load_ptr_reg    <= rewind ? commit_ptr : {PTR_W{1'b0}};
+      next_valid_reg  <= 1'b0;
+      cur_valid_reg   <= 1'b0;
+      step_reg        <= {SK_SLOT_W{1'b0}};
       // The first chunk loaded takes sequence number 0
-      next_vseq_reg  <= {SEQ_W{1'b1}};
+      next_vseq_reg   <= {SEQ_W{1'b1}};
+      next_st_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       if (step) step_reg <= step_reg + 1'b1;
 
@@ -203,9 +233,13 @@ module sk_seq_issue (
       end else if (block_done & next_valid_reg) begin
         if (next_pass_end) begin
           next_valid_reg <= 1'b0;
-        end else if (next_kb_end & (next_cb_inc[CB_LOCAL_W-1:0] == {CB_LOCAL_W{1'b0}})) begin
+        end else if (next_kb_end & next_chunk_cb_last) begin
           next_vseq_reg <= next_vseq_reg + 1'b1;
         end
+      end
+
+      if (block_done & next_valid_reg & next_piece_end) begin
+        next_st_seq_reg <= next_st_seq_reg + 1'b1;
       end
     end
   end
@@ -214,6 +248,8 @@ module sk_seq_issue (
     if (load_idle | load_next) begin
       next_pass_reg     <= load_ptr_reg;
       next_cb_reg       <= {SK_CB_W{1'b0}};
+      next_cb_local_reg <= {CB_LOCAL_W{1'b0}};
+      next_chunk_reg    <= 5'd0;
       next_kb_local_reg <= {KB_LOCAL_W{1'b0}};
       next_row_reg      <= {SK_WT_AW{1'b0}};
       next_cb_row_reg   <= {SK_WT_AW{1'b0}};
@@ -227,8 +263,14 @@ module sk_seq_issue (
       end else begin
         next_kb_local_reg <= {KB_LOCAL_W{1'b0}};
         next_cb_reg       <= next_cb_inc;
-        next_row_reg      <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
-        next_cb_row_reg   <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
+        if (next_chunk_cb_last) begin
+          next_cb_local_reg <= {CB_LOCAL_W{1'b0}};
+          next_chunk_reg    <= next_chunk_reg + 1'b1;
+        end else begin
+          next_cb_local_reg <= next_cb_local_reg + 1'b1;
+        end
+        next_row_reg    <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
+        next_cb_row_reg <= next_cb_row_reg + SK_NROW[SK_WT_AW-1:0];
       end
     end
   end
@@ -236,7 +278,7 @@ module sk_seq_issue (
   always @(posedge clk) begin
     if (block_done) begin
       cur_pass_reg      <= next_pass_reg;
-      cur_cb_local_reg  <= next_cb_reg[CB_LOCAL_W-1:0];
+      cur_cb_local_reg  <= next_cb_local_reg;
       cur_kb_local_reg  <= next_kb_local_reg;
       cur_first_reg     <= (next_cb_reg == {SK_CB_W{1'b0}});
       cur_last_reg      <= next_pass_end;
@@ -251,7 +293,7 @@ module sk_seq_issue (
   // =========================================================================
   wire slot_live = step & cur_valid_reg & ({1'b0, step_reg} < cur_ntiles_reg);
   wire slot_last = cur_last_reg & ({1'b0, step_reg} + 1'b1 == cur_ntiles_reg);
-  wire chunk_release = block_done & cur_valid_reg & cur_chunk_end_reg;
+  wire chunk_release = step & cur_valid_reg & cur_chunk_end_reg & (step_reg == REL_STEP[SK_SLOT_W-1:0]);
 
   wire [VF_W-1:0] v_entry = {
     slot_live,
@@ -273,6 +315,7 @@ module sk_seq_issue (
   reg [RING_AW-1:0] w_pass_reg[0:WX_STAGE];
   reg wt_half_reg;
   reg [SK_WT_AW-1:0] wt_row_reg;
+  reg st_last_row_reg;
   wire [CL_STAGE:0] v_live;
 
   generate
@@ -287,7 +330,10 @@ module sk_seq_issue (
         v_pipe_reg[s] <= {VF_W{1'b0}};
       end
       w_valid_reg <= {(WX_STAGE + 1) {1'b0}};
-      v_rel_reg   <= {SEQ_W{1'b0}};
+      v_rel_reg <= {SEQ_W{1'b0}};
+      v_near_seq_reg <= {SEQ_W{1'b0}};
+      st_last_row_reg <= 1'b0;
+      st_rel_reg <= {SEQ_W{1'b0}};
     end else begin
       v_pipe_reg[0] <= v_entry;
       for (s = 1; s <= CL_STAGE; s = s + 1) begin
@@ -296,8 +342,24 @@ module sk_seq_issue (
       w_valid_reg <= {w_valid_reg[WX_STAGE-1:0], step & next_valid_reg};
       if (start | rewind) begin
         v_rel_reg <= {SEQ_W{1'b0}};
-      end else if (v_pipe_reg[VB_STAGE][VF_REL]) begin
+      end else if (v_pipe_reg[0][VF_REL]) begin
         v_rel_reg <= v_rel_reg + 1'b1;
+      end
+
+      // A chunk's first block can start on vf_near, because its first V read
+      // comes after the last V write of its fill
+      if (start | rewind) begin
+        v_near_seq_reg <= {SEQ_W{1'b0}};
+      end else if (vf_near) begin
+        v_near_seq_reg <= v_near_seq_reg + 1'b1;
+      end
+
+      // A streamed half is free once its last row read has been presented
+      st_last_row_reg <= step & next_valid_reg & next_piece_end & (step_reg == LAST_STEP);
+      if (start | rewind) begin
+        st_rel_reg <= {SEQ_W{1'b0}};
+      end else if (st_last_row_reg) begin
+        st_rel_reg <= st_rel_reg + 1'b1;
       end
     end
   end
@@ -305,7 +367,7 @@ module sk_seq_issue (
   always @(posedge clk) begin
     w_row_reg[0]  <= step_reg;
     w_pass_reg[0] <= next_pass_reg[RING_AW-1:0];
-    wt_half_reg   <= next_wt_seq_reg[0];
+    wt_half_reg   <= stream ? next_st_seq_reg[0] : next_wt_seq_reg[0];
     wt_row_reg    <= {next_row_reg[SK_WT_AW-1:SK_SLOT_W], step_reg};
     for (t = 1; t <= WX_STAGE; t = t + 1) begin
       w_row_reg[t]  <= w_row_reg[t-1];
@@ -340,6 +402,7 @@ module sk_seq_issue (
   assign cl_pass        = cl_entry[VF_PASS+:RING_AW];
 
   assign v_rel_seq      = v_rel_reg;
+  assign st_rel_seq     = st_rel_reg;
   assign busy           = (|v_live) | (|w_valid_reg);
 
 endmodule

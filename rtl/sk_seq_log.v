@@ -27,7 +27,8 @@ module sk_seq_log (
     out_err_syndrome,
     bus_err_valid,
     bus_err_addr,
-    vf_pass,
+    xf_pass,
+    act_pass,
     act_slot,
     acc_pass,
     wx_pass,
@@ -48,6 +49,8 @@ module sk_seq_log (
     stop_src,
     ref_act,
     ref_wt,
+    ref_par,
+    ref_block,
     ref_pass,
     ref_slot,
     pending,
@@ -66,6 +69,7 @@ module sk_seq_log (
   localparam integer RING_AW = 4;
   localparam integer RING_DEPTH = 1 << RING_AW;
   localparam integer LOC_W = 3;
+  localparam integer BLOCK_W = SK_WT_AW - 3;  // weight block of a store half
 
   // Report sources, in priority order for the log
   localparam integer SRC_SP = 0;
@@ -100,7 +104,8 @@ module sk_seq_log (
   input wire [31:0] out_err_syndrome;
   input wire bus_err_valid;
   input wire [31:0] bus_err_addr;
-  input wire [RING_AW-1:0] vf_pass;
+  input wire [RING_AW-1:0] xf_pass;
+  input wire [RING_AW-1:0] act_pass;
   input wire [SK_SLOT_W-1:0] act_slot;
   input wire [RING_AW-1:0] acc_pass;
   input wire [RING_AW-1:0] wx_pass;
@@ -121,6 +126,8 @@ module sk_seq_log (
   output wire [SK_SRC_W-1:0] stop_src;
   output wire ref_act;
   output wire ref_wt;
+  output wire ref_par;
+  output wire [BLOCK_W-1:0] ref_block;
   output wire [RING_AW-1:0] ref_pass;
   output wire [SK_SLOT_W-1:0] ref_slot;
   output wire pending;
@@ -155,7 +162,7 @@ module sk_seq_log (
     sp_retry = 1'b1;
     case (sp_err_src)
       SK_SRC_ACT_RAM: begin
-        sp_pass = vf_pass;
+        sp_pass = act_pass;
         sp_slot = act_slot;
       end
       SK_SRC_V_RAM: begin
@@ -208,7 +215,7 @@ module sk_seq_log (
     new_valid[SRC_XF]     = active & xf_err_valid;
     new_has_pass[SRC_XF]  = 1'b1;
     new_charge[SRC_XF]    = 1'b1;
-    new_pass[SRC_XF]      = vf_pass;
+    new_pass[SRC_XF]      = xf_pass;
     new_slot[SRC_XF]      = xf_err_slot;
     new_src[SRC_XF]       = xf_err_src;
     new_kind[SRC_XF]      = xf_err_kind;
@@ -271,13 +278,14 @@ module sk_seq_log (
   assign fatal = sp_fatal;
   assign stop_src = sp_fatal ? sp_err_src : third_src;
 
-  // Refetch requests: an activation patch, or a k-group's weights and
-  // parameters
-  assign ref_act = new_valid[SRC_SP] & (sp_err_src == SK_SRC_ACT_RAM);
-  assign ref_wt   = new_valid[SRC_SP] &
-      ((sp_err_src == SK_SRC_WT_RAM) | (sp_err_src == SK_SRC_PAR_RAM));
-  assign ref_pass = sp_pass;
-  assign ref_slot = sp_slot;
+  // Refetch requests: an activation patch, the weight block holding the
+  // failing row, or a k-group's parameters
+  assign ref_act   = new_valid[SRC_SP] & (sp_err_src == SK_SRC_ACT_RAM);
+  assign ref_wt    = new_valid[SRC_SP] & (sp_err_src == SK_SRC_WT_RAM);
+  assign ref_par   = new_valid[SRC_SP] & (sp_err_src == SK_SRC_PAR_RAM);
+  assign ref_pass  = sp_pass;
+  assign ref_slot  = sp_slot;
+  assign ref_block = sp_err_addr[SK_WT_AW-1:SK_WT_AW-BLOCK_W];
 
   // =========================================================================
   // Pending reports

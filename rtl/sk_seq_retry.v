@@ -8,9 +8,12 @@ module sk_seq_retry (
     recover,
     halt,
     cfg_pad,
+    stream,
     units_quiet,
     req_act,
     req_wt,
+    req_par,
+    req_block,
     req_pass,
     req_slot,
     ref_ptr,
@@ -37,6 +40,10 @@ module sk_seq_retry (
     fill_wf_half,
     fill_wf_kb0,
     fill_wf_nkb,
+    fill_wf_cb0,
+    fill_wf_ncb,
+    fill_wf_rows,
+    fill_wf_par,
     fill_wf_done,
     af_valid,
     af_ready,
@@ -53,6 +60,11 @@ module sk_seq_retry (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
+    wf_row0,
     wf_done
 );
 
@@ -62,6 +74,7 @@ module sk_seq_retry (
 
   localparam integer RING_AW = SK_PASS_W;
   localparam integer LOC_W = 3;
+  localparam integer BLOCK_W = SK_WT_AW - 3;  // weight block of a store half
 
   localparam [2:0] R_IDLE = 3'd0;
   localparam [2:0] R_WAIT = 3'd1;
@@ -80,9 +93,12 @@ module sk_seq_retry (
   input wire recover;
   input wire halt;
   input wire cfg_pad;
+  input wire stream;
   input wire units_quiet;
   input wire req_act;
   input wire req_wt;
+  input wire req_par;
+  input wire [BLOCK_W-1:0] req_block;
   input wire [RING_AW-1:0] req_pass;
   input wire [SK_SLOT_W-1:0] req_slot;
   output wire [RING_AW-1:0] ref_ptr;
@@ -109,6 +125,10 @@ module sk_seq_retry (
   input wire fill_wf_half;
   input wire [SK_KB_W-1:0] fill_wf_kb0;
   input wire [SK_NKB_W-1:0] fill_wf_nkb;
+  input wire [SK_CB_W-1:0] fill_wf_cb0;
+  input wire [SK_NCB_W-1:0] fill_wf_ncb;
+  input wire fill_wf_rows;
+  input wire fill_wf_par;
   output wire fill_wf_done;
   output wire af_valid;
   input wire af_ready;
@@ -125,18 +145,30 @@ module sk_seq_retry (
   output wire wf_half;
   output wire [SK_KB_W-1:0] wf_kb0;
   output wire [SK_NKB_W-1:0] wf_nkb;
+  output wire [SK_CB_W-1:0] wf_cb0;
+  output wire [SK_NCB_W-1:0] wf_ncb;
+  output wire wf_rows;
+  output wire wf_par;
+  output wire [SK_WT_AW-1:0] wf_row0;
   input wire wf_done;
 
   // =========================================================================
   // Refetch requests of the current attempt
   // =========================================================================
-  // The first request of each kind is kept. A second bad word found in the
-  // same attempt fails the rerun and is refetched in the next attempt.
+  // The first request of each kind is kept, a weight block and a k-group's
+  // parameters being one kind. A second bad word found in the same attempt
+  // fails the rerun and is refetched in the next attempt. Streamed weight
+  // rows are not refetched here, because the rerun streams every chunk of
+  // its pass again.
   reg                  act_pend_reg;
   reg  [  RING_AW-1:0] act_pass_reg;
   reg  [SK_SLOT_W-1:0] act_slot_reg;
   reg                  wt_pend_reg;
   reg  [  RING_AW-1:0] wt_pass_reg;
+  reg                  wt_rows_reg;
+  reg  [  BLOCK_W-1:0] wt_block_reg;
+
+  wire                 wt_req = (req_wt & ~stream) | req_par;
 
   reg  [          2:0] state_reg;
 
@@ -148,7 +180,7 @@ module sk_seq_retry (
       wt_pend_reg  <= 1'b0;
     end else begin
       if (req_act & ~act_pend_reg) act_pend_reg <= 1'b1;
-      if (req_wt & ~wt_pend_reg) wt_pend_reg <= 1'b1;
+      if (wt_req & ~wt_pend_reg) wt_pend_reg <= 1'b1;
     end
   end
 
@@ -157,7 +189,11 @@ module sk_seq_retry (
       act_pass_reg <= req_pass;
       act_slot_reg <= req_slot;
     end
-    if (req_wt & ~wt_pend_reg) wt_pass_reg <= req_pass;
+    if (wt_req & ~wt_pend_reg) begin
+      wt_pass_reg  <= req_pass;
+      wt_rows_reg  <= ~req_par;
+      wt_block_reg <= req_block;
+    end
   end
 
   // =========================================================================
@@ -185,8 +221,11 @@ module sk_seq_retry (
   // Recovery steps
   // =========================================================================
   // Wait until nothing reads the pass pipeline's halves, refetch what the
-  // attempt found bad, then rewind every pointer to the commit point.
-  wire fills_idle = ~fill_af_busy_reg & ~fill_wf_busy_reg & ~fill_af_valid & ~fill_wf_valid;
+  // attempt found bad, then rewind every pointer to the commit point. With
+  // streamed rows the rewind also restarts the row stream, so it waits for
+  // the weight fill in flight.
+  wire wt_port_idle = ~fill_wf_busy_reg & ~fill_wf_valid;
+  wire fills_idle = ~fill_af_busy_reg & ~fill_af_valid & wt_port_idle;
 
   always @(posedge clk) begin
     if (abandon) begin
@@ -202,7 +241,7 @@ module sk_seq_retry (
               if (fills_idle) state_reg <= R_ACT_CMD;
             end else if (wt_pend_reg) begin
               if (fills_idle) state_reg <= R_WT_CMD;
-            end else begin
+            end else if (~stream | wt_port_idle) begin
               state_reg <= R_REWIND;
             end
           end
@@ -265,9 +304,17 @@ module sk_seq_retry (
     if (~act_sel & ((state_reg == R_WAIT) | (state_reg == R_ACT_FILL))) begin
       ref_wf_half_reg <= ref_wt_half;
       ref_wf_kb0_reg  <= ref_kb0;
-      ref_wf_nkb_reg  <= ref_nkb;
+      ref_wf_nkb_reg  <= wt_rows_reg ? {{(SK_NKB_W - 1) {1'b0}}, 1'b1} : ref_nkb;
     end
   end
+
+  // A k-group's rows sit kb-major in its half, one 8-row block per (kb, cb),
+  // in the order of the weight buffer in memory. Block b of the half is
+  // therefore block kb0 x CB + b in memory, which the weight client reads
+  // as kb kb0 with a cb offset of b.
+  wire [  SK_CB_W-1:0] ref_wf_cb0 = wt_rows_reg ?
+      {{(SK_CB_W - BLOCK_W) {1'b0}}, wt_block_reg} : {SK_CB_W{1'b0}};
+  wire [SK_WT_AW-1:0] ref_wf_row0 = wt_rows_reg ? {wt_block_reg, 3'b000} : {SK_WT_AW{1'b0}};
 
   // =========================================================================
   // Fill ports
@@ -289,6 +336,11 @@ module sk_seq_retry (
   assign wf_half       = own_wf ? ref_wf_half_reg : fill_wf_half;
   assign wf_kb0        = own_wf ? ref_wf_kb0_reg : fill_wf_kb0;
   assign wf_nkb        = own_wf ? ref_wf_nkb_reg : fill_wf_nkb;
+  assign wf_cb0        = own_wf ? ref_wf_cb0 : fill_wf_cb0;
+  assign wf_ncb        = own_wf ? {{(SK_NCB_W - 1) {1'b0}}, wt_rows_reg} : fill_wf_ncb;
+  assign wf_rows       = own_wf ? wt_rows_reg : fill_wf_rows;
+  assign wf_par        = own_wf ? ~wt_rows_reg : fill_wf_par;
+  assign wf_row0       = own_wf ? ref_wf_row0 : {SK_WT_AW{1'b0}};
   assign fill_wf_ready = wf_ready & ~own_wf;
   assign fill_wf_done  = wf_done & ~own_wf;
 

@@ -184,6 +184,11 @@ module sk_top #(
   wire                              wf_half;
   wire [               SK_KB_W-1:0] wf_kb0;
   wire [              SK_NKB_W-1:0] wf_nkb;
+  wire [               SK_CB_W-1:0] wf_cb0;
+  wire [              SK_NCB_W-1:0] wf_ncb;
+  wire                              wf_rows;
+  wire                              wf_par;
+  wire [              SK_WT_AW-1:0] wf_row0;
   wire                              wf_done;
   wire                              wo_valid;
   wire                              wo_ready;
@@ -215,6 +220,7 @@ module sk_top #(
   wire [               SK_CB_W-1:0] vf_cb0;
   wire [                       3:0] vf_ncb;
   wire                              vf_done;
+  wire                              vf_near;
 
   // Accumulate issue: weight rows
   wire                              wt_rd_en;
@@ -317,6 +323,8 @@ module sk_top #(
   wire [             SK_KIND_W-1:0] xf_err_kind;
   wire [             SK_SLOT_W-1:0] xf_err_slot;
   wire [             SK_SLOT_W-1:0] xf_act_slot;
+  wire                              xf_act_tag;
+  wire                              xf_err_tag;
   wire [                      31:0] xf_err_syndrome;
   wire                              cl_err_valid;
   wire [              SK_SRC_W-1:0] cl_err_src;
@@ -438,6 +446,11 @@ module sk_top #(
       .wf_half           (wf_half),
       .wf_kb0            (wf_kb0),
       .wf_nkb            (wf_nkb),
+      .wf_cb0            (wf_cb0),
+      .wf_ncb            (wf_ncb),
+      .wf_rows           (wf_rows),
+      .wf_par            (wf_par),
+      .wf_row0           (wf_row0),
       .wf_done           (wf_done),
       .wo_valid          (wo_valid),
       .wo_ready          (wo_ready),
@@ -467,6 +480,7 @@ module sk_top #(
       .vf_cb0            (vf_cb0),
       .vf_ncb            (vf_ncb),
       .vf_done           (vf_done),
+      .vf_near           (vf_near),
       .wt_rd_en          (wt_rd_en),
       .wt_rd_half        (wt_rd_half),
       .wt_rd_row         (wt_rd_row),
@@ -505,6 +519,8 @@ module sk_top #(
       .xf_err_slot       (xf_err_slot),
       .xf_err_syndrome   (xf_err_syndrome),
       .xf_act_slot       (xf_act_slot),
+      .xf_act_tag        (xf_act_tag),
+      .xf_err_tag        (xf_err_tag),
       .cl_err_valid      (cl_err_valid),
       .cl_err_src        (cl_err_src),
       .cl_err_kind       (cl_err_kind),
@@ -592,6 +608,11 @@ module sk_top #(
       .wf_half       (wf_half),
       .wf_kb0        (wf_kb0),
       .wf_nkb        (wf_nkb),
+      .wf_cb0        (wf_cb0),
+      .wf_ncb        (wf_ncb),
+      .wf_rows       (wf_rows),
+      .wf_par        (wf_par),
+      .wf_row0       (wf_row0),
       .wf_done       (wf_done),
       .wo_valid      (wo_valid),
       .wo_ready      (wo_ready),
@@ -722,11 +743,13 @@ module sk_top #(
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
       .act_rd_slot    (xf_act_slot),
+      .act_rd_tag     (xf_act_tag),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -742,6 +765,7 @@ module sk_top #(
       .xf_err_src     (xf_err_src),
       .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
+      .xf_err_tag     (xf_err_tag),
       .xf_err_syndrome(xf_err_syndrome)
   );
 

@@ -21,11 +21,13 @@ module sk_xform (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     act_rd_en,
     act_rd_half,
     act_rd_addr,
     act_rd_data,
     act_rd_slot,
+    act_rd_tag,
     vb_wr_en,
     vb_wr_half,
     vb_wr_addr,
@@ -41,6 +43,7 @@ module sk_xform (
     xf_err_src,
     xf_err_kind,
     xf_err_slot,
+    xf_err_tag,
     xf_err_syndrome
 );
 
@@ -71,6 +74,7 @@ module sk_xform (
   input wire [SK_CB_W-1:0] vf_cb0;
   input wire [3:0] vf_ncb;
   output wire vf_done;
+  output wire vf_near;
 
   // Activation reads
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
@@ -78,6 +82,7 @@ module sk_xform (
   output wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_rd_addr;
   input wire [SK_ACT_BANKS*SK_ACT_CW-1:0] act_rd_data;
   output wire [SK_SLOT_W-1:0] act_rd_slot;
+  output wire act_rd_tag;
 
   // V buffer writes
   output wire vb_wr_en;
@@ -99,6 +104,7 @@ module sk_xform (
   output wire [SK_SRC_W-1:0] xf_err_src;
   output wire [SK_KIND_W-1:0] xf_err_kind;
   output wire [SK_SLOT_W-1:0] xf_err_slot;
+  output wire xf_err_tag;
   output wire [31:0] xf_err_syndrome;
 
   // =========================================================================
@@ -124,11 +130,13 @@ module sk_xform (
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_data),
       .act_rd_slot    (act_rd_slot),
+      .act_rd_tag     (act_rd_tag),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -136,6 +144,7 @@ module sk_xform (
       .xf_err_valid   (xf_err_valid),
       .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
+      .xf_err_tag     (xf_err_tag),
       .xf_err_syndrome(xf_err_syndrome)
   );
 

@@ -21,11 +21,13 @@ module sk_xform_in (
     vf_cb0,
     vf_ncb,
     vf_done,
+    vf_near,
     act_rd_en,
     act_rd_half,
     act_rd_addr,
     act_rd_data,
     act_rd_slot,
+    act_rd_tag,
     vb_wr_en,
     vb_wr_half,
     vb_wr_addr,
@@ -33,6 +35,7 @@ module sk_xform_in (
     xf_err_valid,
     xf_err_kind,
     xf_err_slot,
+    xf_err_tag,
     xf_err_syndrome
 );
 
@@ -65,9 +68,10 @@ module sk_xform_in (
 
   // Pipeline stages, counted from the issue counters
   localparam integer ST_GRID = 2;
-  localparam integer ST_REQ = 3;
-  localparam integer ST_RET = 5;
-  localparam integer ST_WR = 8;
+  localparam integer ST_REQ = ST_GRID + 1;
+  localparam integer ST_RET = ST_REQ + 2;
+  localparam integer ST_WR = SK_VF_WR_LAT - 1;
+  localparam integer ST_NEAR = ST_WR - SK_VF_NEAR;
   localparam integer ST_VSUM = 10;
   localparam integer NSTAGE = ST_VSUM;
 
@@ -94,12 +98,14 @@ module sk_xform_in (
   input wire [SK_CB_W-1:0] vf_cb0;
   input wire [3:0] vf_ncb;
   output wire vf_done;
+  output wire vf_near;
 
   output wire [SK_ACT_BANKS-1:0] act_rd_en;
   output wire act_rd_half;
   output wire [SK_ACT_BANKS*AW-1:0] act_rd_addr;
   input wire [SK_ACT_BANKS*CW-1:0] act_rd_data;
   output wire [SK_SLOT_W-1:0] act_rd_slot;
+  output wire act_rd_tag;
 
   output wire vb_wr_en;
   output wire vb_wr_half;
@@ -109,6 +115,7 @@ module sk_xform_in (
   output wire xf_err_valid;
   output wire [SK_KIND_W-1:0] xf_err_kind;
   output wire [SK_SLOT_W-1:0] xf_err_slot;
+  output wire xf_err_tag;
   output wire [31:0] xf_err_syndrome;
 
   genvar a;
@@ -120,7 +127,6 @@ module sk_xform_in (
   // =========================================================================
   // Command and window issue
   // =========================================================================
-  reg busy_reg;
   reg ready_reg;
   reg issue_reg;
   reg empty_reg;
@@ -128,6 +134,7 @@ module sk_xform_in (
   reg [CBL_W-1:0] cb_local_reg;
 
   reg act_half_reg;
+  reg v_dest_reg;
   reg v_half_reg;
   reg [3:0] ntiles_reg;
   reg [3:0] ncb_reg;
@@ -142,9 +149,12 @@ module sk_xform_in (
 
   reg [NSTAGE:1] valid_pipe_reg;
   reg [NSTAGE:1] last_pipe_reg;
+  reg [ST_REQ:1] act_half_pipe_reg;
+  reg [ST_REQ:1] act_half_par_pipe_reg;
+  reg [ST_WR-1:1] v_half_pipe_reg;
+  reg [ST_VSUM:ST_WR+1] v_tag_pipe_reg;
   reg [NSTAGE*SK_SLOT_W-1:0] slot_pipe_reg;
   reg [ST_WR*CBL_W-1:0] cb_local_pipe_reg;
-  reg [ST_WR:1] v_half_pipe_reg;
   reg [ST_WR:1] v_addr_par_pipe_reg;
 
   wire accept = vf_valid & ready_reg;
@@ -160,26 +170,24 @@ module sk_xform_in (
 
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg     <= 1'b0;
       ready_reg    <= 1'b0;
       issue_reg    <= 1'b0;
       empty_reg    <= 1'b0;
       slot_reg     <= {SK_SLOT_W{1'b0}};
       cb_local_reg <= {CBL_W{1'b0}};
       act_half_reg <= 1'b0;
-      v_half_reg   <= 1'b0;
+      v_dest_reg   <= 1'b0;
     end else begin
       empty_reg <= 1'b0;
 
       if (accept) begin
-        busy_reg     <= 1'b1;
         ready_reg    <= 1'b0;
         issue_reg    <= ~cmd_empty;
         empty_reg    <= cmd_empty;
         slot_reg     <= {SK_SLOT_W{1'b0}};
         cb_local_reg <= {CBL_W{1'b0}};
         act_half_reg <= vf_act_half;
-        v_half_reg   <= vf_v_half;
+        v_dest_reg   <= vf_v_half;
       end else begin
         if (issue_reg) begin
           if (slot_end) begin
@@ -194,12 +202,8 @@ module sk_xform_in (
           end
         end
 
-        if (chunk_end) begin
-          busy_reg  <= 1'b0;
-          ready_reg <= 1'b1;
-        end else begin
-          ready_reg <= ~busy_reg;
-        end
+        // The next fill is taken once the last window of this one is issued
+        ready_reg <= ~issue_reg | issue_last;
       end
     end
   end
@@ -220,7 +224,7 @@ module sk_xform_in (
   };
   wire cmd_par = ^{
     act_half_reg,
-    v_half_reg,
+    v_dest_reg,
     ntiles_reg,
     ncb_reg,
     region_ty0_reg,
@@ -246,24 +250,35 @@ module sk_xform_in (
   end
 
   // Window tags. The V write enable, address and half get their parity
-  // from the issue counters and travel with it to the write.
-  wire v_addr_par_next = ^{issue_reg, cb_local_reg, slot_reg, v_half_reg};
+  // from the issue counters and travel with it to the write. The read half
+  // gets its own parity bit, checked with the bank requests, because a fill
+  // can be taken while the windows of the one before are still in flight.
+  wire v_addr_par_next = ^{issue_reg, cb_local_reg, slot_reg, v_dest_reg};
+  wire act_half_par_next = ~act_half_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_pipe_reg      <= {NSTAGE{1'b0}};
-      last_pipe_reg       <= {NSTAGE{1'b0}};
-      slot_pipe_reg       <= {NSTAGE * SK_SLOT_W{1'b0}};
-      cb_local_pipe_reg   <= {ST_WR * CBL_W{1'b0}};
-      v_half_pipe_reg     <= {ST_WR{1'b0}};
-      v_addr_par_pipe_reg <= {ST_WR{1'b0}};
+      valid_pipe_reg        <= {NSTAGE{1'b0}};
+      last_pipe_reg         <= {NSTAGE{1'b0}};
+      act_half_pipe_reg     <= {ST_REQ{1'b0}};
+      act_half_par_pipe_reg <= {ST_REQ{1'b0}};
+      v_half_pipe_reg       <= {(ST_WR - 1) {1'b0}};
+      v_half_reg            <= 1'b0;
+      v_tag_pipe_reg        <= {(ST_VSUM - ST_WR) {1'b0}};
+      slot_pipe_reg         <= {NSTAGE * SK_SLOT_W{1'b0}};
+      cb_local_pipe_reg     <= {ST_WR * CBL_W{1'b0}};
+      v_addr_par_pipe_reg   <= {ST_WR{1'b0}};
     end else begin
-      valid_pipe_reg      <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
-      last_pipe_reg       <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
-      slot_pipe_reg       <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
-      cb_local_pipe_reg   <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
-      v_half_pipe_reg     <= {v_half_pipe_reg[ST_WR-1:1], v_half_reg};
-      v_addr_par_pipe_reg <= {v_addr_par_pipe_reg[ST_WR-1:1], v_addr_par_next};
+      valid_pipe_reg        <= {valid_pipe_reg[NSTAGE-1:1], issue_reg};
+      last_pipe_reg         <= {last_pipe_reg[NSTAGE-1:1], issue_last | empty_reg};
+      act_half_pipe_reg     <= {act_half_pipe_reg[ST_REQ-1:1], act_half_reg};
+      act_half_par_pipe_reg <= {act_half_par_pipe_reg[ST_REQ-1:1], act_half_par_next};
+      v_half_pipe_reg       <= {v_half_pipe_reg[ST_WR-2:1], v_dest_reg};
+      v_half_reg            <= v_half_pipe_reg[ST_WR-1];
+      v_tag_pipe_reg        <= {v_tag_pipe_reg[ST_VSUM-1:ST_WR+1], v_half_reg};
+      slot_pipe_reg         <= {slot_pipe_reg[(NSTAGE-1)*SK_SLOT_W-1:0], slot_reg};
+      cb_local_pipe_reg     <= {cb_local_pipe_reg[(ST_WR-1)*CBL_W-1:0], cb_local_reg};
+      v_addr_par_pipe_reg   <= {v_addr_par_pipe_reg[ST_WR-1:1], v_addr_par_next};
     end
   end
 
@@ -405,9 +420,10 @@ module sk_xform_in (
   end
 
   assign act_rd_en   = act_rd_en_reg;
-  assign act_rd_half = act_half_reg;
+  assign act_rd_half = act_half_pipe_reg[ST_REQ];
   assign act_rd_addr = act_rd_addr_reg;
   assign act_rd_slot = slot_pipe_reg[ST_RET*SK_SLOT_W-1-:SK_SLOT_W];
+  assign act_rd_tag  = v_half_pipe_reg[ST_RET];
 
   // =========================================================================
   // Stages 4 and 5: read latency
@@ -599,7 +615,7 @@ module sk_xform_in (
   end
 
   assign vb_wr_en = valid_pipe_reg[ST_WR];
-  assign vb_wr_half = v_half_pipe_reg[ST_WR];
+  assign vb_wr_half = v_half_reg;
   assign vb_wr_addr = {
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W], slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W]
   };
@@ -659,27 +675,59 @@ module sk_xform_in (
   // =========================================================================
   // The read requests, the V write and the held command are checked by
   // parity, and the V writes of a chunk are counted against its window count
-  // to catch a disturbed issue counter.
+  // to catch a disturbed issue counter. Two fills can be in flight, one per
+  // V half, so the chunk state and the expected count are kept per half.
   reg [SK_ACT_BANKS-1:0] req_fail_reg;
+  reg req_half_fail_reg;
   reg [SK_SLOT_W-1:0] req_fail_slot_reg;
+  reg req_fail_tag_reg;
   reg v_addr_fail_reg;
   reg v_count_fail_reg;
   reg cmd_fail_reg;
   reg cmd_seen_reg;
   reg [SK_SLOT_W-1:0] v_fail_slot_reg;
+  reg v_fail_tag_reg;
+  reg cmd_fail_tag_reg;
   reg [6:0] v_count_reg;
+  reg [1:0] chunk_live_reg;
+  reg [6:0] count_expect_reg[0:1];
 
-  wire [6:0] v_count_expect = {3'd0, ntiles_reg} * {3'd0, ncb_reg};
+  wire wr_tag = v_half_reg;
+  wire [6:0] v_count_expect = count_expect_reg[wr_tag];
   wire v_last_write = vb_wr_en & last_pipe_reg[ST_WR];
+  wire req_half_fail = valid_pipe_reg[ST_REQ] &
+      (act_half_pipe_reg[ST_REQ] == act_half_par_pipe_reg[ST_REQ]);
+
+  // A chunk is in flight from its command to its last V write
+  generate
+    for (a = 0; a < 2; a = a + 1) begin : g_live
+      localparam HALF = a;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          chunk_live_reg[a] <= 1'b0;
+        end else if (accept & (vf_v_half == HALF[0])) begin
+          chunk_live_reg[a] <= 1'b1;
+        end else if (last_pipe_reg[ST_WR] & (wr_tag == HALF[0])) begin
+          chunk_live_reg[a] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (accept) count_expect_reg[vf_v_half] <= {3'd0, vf_ntiles} * {3'd0, vf_ncb};
+  end
+
   wire v_addr_fail = ^{
     v_addr_par_pipe_reg[ST_WR],
     valid_pipe_reg[ST_WR],
     cb_local_pipe_reg[ST_WR*CBL_W-1-:CBL_W],
     slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W],
-    v_half_pipe_reg[ST_WR]
+    v_half_reg
   };
   wire v_count_fail = (v_last_write & (v_count_reg + 7'd1 != v_count_expect)) |
-      (vb_wr_en & ~busy_reg);
+      (vb_wr_en & ~chunk_live_reg[wr_tag]);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -692,42 +740,51 @@ module sk_xform_in (
   end
 
   // A bad command stays bad, so it is reported once per command
-  wire cmd_fail = busy_reg & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
+  wire cmd_fail = chunk_live_reg[v_dest_reg] & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      req_fail_reg     <= {SK_ACT_BANKS{1'b0}};
-      v_addr_fail_reg  <= 1'b0;
-      v_count_fail_reg <= 1'b0;
-      cmd_fail_reg     <= 1'b0;
-      cmd_seen_reg     <= 1'b0;
+      req_fail_reg      <= {SK_ACT_BANKS{1'b0}};
+      req_half_fail_reg <= 1'b0;
+      v_addr_fail_reg   <= 1'b0;
+      v_count_fail_reg  <= 1'b0;
+      cmd_fail_reg      <= 1'b0;
+      cmd_seen_reg      <= 1'b0;
     end else begin
-      req_fail_reg     <= bank_par_fail & {SK_ACT_BANKS{valid_pipe_reg[ST_REQ]}};
-      v_addr_fail_reg  <= v_addr_fail;
-      v_count_fail_reg <= v_count_fail;
-      cmd_fail_reg     <= cmd_fail;
-      cmd_seen_reg     <= ~accept & (cmd_seen_reg | cmd_fail);
+      req_fail_reg      <= bank_par_fail & {SK_ACT_BANKS{valid_pipe_reg[ST_REQ]}};
+      req_half_fail_reg <= req_half_fail;
+      v_addr_fail_reg   <= v_addr_fail;
+      v_count_fail_reg  <= v_count_fail;
+      cmd_fail_reg      <= cmd_fail;
+      cmd_seen_reg      <= ~accept & (cmd_seen_reg | cmd_fail);
     end
   end
 
   always @(posedge clk) begin
     req_fail_slot_reg <= slot_pipe_reg[ST_REQ*SK_SLOT_W-1-:SK_SLOT_W];
+    req_fail_tag_reg  <= v_half_pipe_reg[ST_REQ];
     v_fail_slot_reg   <= slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W];
+    v_fail_tag_reg    <= wr_tag;
+    cmd_fail_tag_reg  <= v_dest_reg;
   end
 
-  wire addr_fail = (|req_fail_reg) | v_addr_fail_reg | v_count_fail_reg | cmd_fail_reg;
+  wire req_any_fail = (|req_fail_reg) | req_half_fail_reg;
+  wire v_any_fail = v_addr_fail_reg | v_count_fail_reg;
+  wire addr_fail = req_any_fail | v_any_fail | cmd_fail_reg;
 
   // =========================================================================
   // Stage 11: compare, report and done
   // =========================================================================
   // One report per cycle. An address failure wins over a sum mismatch in the
-  // same cycle, and both charge the pass of the fill. The address syndrome
-  // holds the failing read requests in bits 15:0, the V write parity in bit
-  // 16, the V write count in bit 17 and the command parity in bit 18.
+  // same cycle, and both charge the pass of the fill named by the tag, the V
+  // half of the fill. The address syndrome holds the failing read requests
+  // in bits 15:0, the V write parity in bit 16, the V write count in bit 17,
+  // the command parity in bit 18 and the read half in bit 19.
   reg vf_done_reg;
   reg xf_err_valid_reg;
   reg [SK_KIND_W-1:0] xf_err_kind_reg;
   reg [SK_SLOT_W-1:0] xf_err_slot_reg;
+  reg xf_err_tag_reg;
   reg [31:0] xf_err_syndrome_reg;
   reg mismatch;
   reg [SUM_W-1:0] mismatch_diff;
@@ -750,28 +807,34 @@ module sk_xform_in (
       xf_err_valid_reg    <= 1'b0;
       xf_err_kind_reg     <= SK_KIND_IN_SUM;
       xf_err_slot_reg     <= {SK_SLOT_W{1'b0}};
+      xf_err_tag_reg      <= 1'b0;
       xf_err_syndrome_reg <= 32'd0;
     end else begin
       vf_done_reg      <= chunk_end;
       xf_err_valid_reg <= (valid_pipe_reg[ST_VSUM] & mismatch) | addr_fail;
       if (addr_fail) begin
         xf_err_kind_reg <= SK_KIND_ADDR;
-        xf_err_slot_reg <= (|req_fail_reg) ? req_fail_slot_reg : v_fail_slot_reg;
+        xf_err_slot_reg <= req_any_fail ? req_fail_slot_reg : v_fail_slot_reg;
+        xf_err_tag_reg <= req_any_fail ? req_fail_tag_reg :
+            v_any_fail ? v_fail_tag_reg : cmd_fail_tag_reg;
         xf_err_syndrome_reg <= {
-          13'd0, cmd_fail_reg, v_count_fail_reg, v_addr_fail_reg, req_fail_reg
+          12'd0, req_half_fail_reg, cmd_fail_reg, v_count_fail_reg, v_addr_fail_reg, req_fail_reg
         };
       end else begin
         xf_err_kind_reg     <= SK_KIND_IN_SUM;
         xf_err_slot_reg     <= slot_pipe_reg[ST_VSUM*SK_SLOT_W-1-:SK_SLOT_W];
+        xf_err_tag_reg      <= v_tag_pipe_reg[ST_VSUM];
         xf_err_syndrome_reg <= {{(32 - SUM_W) {mismatch_diff[SUM_W-1]}}, mismatch_diff};
       end
     end
   end
 
   assign vf_done         = vf_done_reg;
+  assign vf_near         = last_pipe_reg[ST_NEAR];
   assign xf_err_valid    = xf_err_valid_reg;
   assign xf_err_kind     = xf_err_kind_reg;
   assign xf_err_slot     = xf_err_slot_reg;
+  assign xf_err_tag      = xf_err_tag_reg;
   assign xf_err_syndrome = xf_err_syndrome_reg;
 
 endmodule

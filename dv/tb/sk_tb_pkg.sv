@@ -15,6 +15,8 @@ package sk_tb_pkg;
   `include "sk_env.svh"
   `include "sk_tests_mut.svh"
   typedef class sk_campaign;
+  `include "sk_tests_one.svh"
+  `include "sk_tests_layers.svh"
   `include "sk_tests.svh"
   `include "sk_campaign.svh"
 

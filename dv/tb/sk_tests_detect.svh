@@ -9,6 +9,7 @@
       "detect_xform_addr": detect_xform_addr();
       "detect_acc_tag":    detect_acc_tag();
       "detect_decoded":    detect_decoded();
+      "detect_fill_overlap": detect_fill_overlap();
       default:             found = 1'b0;
     endcase
   endtask
@@ -24,6 +25,7 @@
     DET_V_ADDR,
     DET_V_HALF,
     DET_V_ENABLE,
+    DET_ACT_HALF,
     DET_TAG_KB,
     DET_TAG_SLOT,
     DET_TAG_HALF,
@@ -106,12 +108,17 @@
         end
         DET_V_HALF:
         if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
-          `SK_DET_IN.v_half_pipe_reg[8] <= ~`SK_DET_IN.v_half_pipe_reg[8];
+          `SK_DET_IN.v_half_reg <= ~`SK_DET_IN.v_half_reg;
           done = 1;
         end
         DET_V_ENABLE:
         if (`SK_DET_IN.valid_pipe_reg[8] === 1'b1) begin
           `SK_DET_IN.valid_pipe_reg[8] <= 1'b0;
+          done = 1;
+        end
+        DET_ACT_HALF:
+        if (`SK_DET_IN.valid_pipe_reg[2] === 1'b1) begin
+          `SK_DET_IN.act_half_pipe_reg[2] <= ~`SK_DET_IN.act_half_pipe_reg[2];
           done = 1;
         end
         DET_TAG_KB:
@@ -277,6 +284,94 @@
     detect_job(DET_V_ADDR, 0, $urandom_range(0, 5), 22);
     detect_job(DET_V_HALF, 0, 0, 22);
     detect_job(DET_V_ENABLE, 0, 0, 22);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_fill_overlap
+  // -------------------------------------------------------------------------
+  // A V fill is taken while the windows of the one before are still in
+  // flight. A flip of the activation read half of a window is seen by the
+  // read half check. Then, on a 8x16x20 to 20 layer whose passes have one
+  // chunk each, an activation double error is put in the word at region
+  // pixel (6, 1), cb 0, after the region fill writes it. Only tiles (2, 0)
+  // and (3, 0) of the second pass read it, and tile (2, 0) is the first
+  // window of that pass's fill, which starts while the fill of the first
+  // pass still runs its checks, which the test checks. The refetch must
+  // name the second pass's patch, or the rerun fails on the same word until
+  // the job stops.
+  task detect_fill_overlap();
+    sk_layer         layer;
+    sk_fault_site    site;
+    string           what;
+    int              bits         [$];
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0        [$];
+    int unsigned     width;
+    int unsigned     height;
+    int unsigned     bank_cols;
+    longint unsigned bound;
+    bit              ended;
+    bit              overlap_seen;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    detect_job(DET_ACT_HALF, 0, 0, 22);
+
+    layer = make_layer("fill_overlap", 1, 8, 16, 20, 20, 0);
+    region_shape(layer.cb_count, width, height, bank_cols);
+    bit_pair(72, bits);
+    site  = sk_fault::ram_word(SK_SITE_ACT, 4 * 2 + 1, -1, int'((1 * bank_cols + 0) * layer.cb_count),
+                               bits);
+    what  = $sformatf("%s in %s", site.describe(), layer.name);
+    bound = job_bound(layer);
+    env.read(sk_reg::job_count, count_before);
+    retry_flips = 0;
+    fault.armed = 1;
+    overlap_seen = 0;
+    fork
+      begin
+        bit done;
+        fault.deposit_after(site, 1, 1, bound, done);
+        if (done) retry_flips++;
+      end
+      // the first report of the word must come with two fills in flight
+      begin
+        longint unsigned begun = env.sys.cycle;
+        bit reported = 0;
+        while (fault.armed && !reported && env.sys.cycle - begun < bound) begin
+          @(negedge env.sys.clk);
+          if (sk_tb_top.u_dut.u_seq.sp_err_valid === 1'b1) begin
+            reported = 1;
+            overlap_seen = sk_tb_top.u_dut.u_seq.u_pass.vf_inflight == 2'd2;
+          end
+        end
+      end
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    if (!ended) return;
+    sk_report::check(retry_flips == 1, $sformatf("%s: the deposit never fired", what));
+    sk_report::check(overlap_seen, $sformatf(
+                     "%s: the double error was not reported with two fills in flight", what));
+    check_end(what, sk_reg::result_ok, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                     "%s: SUSPECT 0x%08h after a transient", what, suspect));
+    retry_log(what, data0);
+    sk_report::check(log_count(data0, 16, 5) >= 1, $sformatf(
+                     "%s: no activation double error logged", what));
+    foreach (data0[i])
+      if (((data0[i] >> 24) & 32'h1f) == 16)
+        sk_report::check(((data0[i] >> 12) & 32'hfff) >= 2, $sformatf(
+                         "%s: activation double error logged against tile row %0d", what,
+                         (data0[i] >> 12) & 32'hfff));
+    env.check_job(layer);
+    clear_job_state();
   endtask
 
   // -------------------------------------------------------------------------

@@ -9,6 +9,7 @@
       "retry_third_failure": retry_third_failure();
       "retry_weight_dbe":    retry_weight_dbe();
       "retry_stages":        retry_stages();
+      "retry_stream":        retry_stream();
       default:               found = 1'b0;
     endcase
   endtask
@@ -200,8 +201,8 @@
   // -------------------------------------------------------------------------
   // A partial sum flip in the second pass starts a retry. As the sequencer
   // rewinds, a double error is put in a weight row that the rerun reads, so
-  // the rerun fails again, the k-group's weights are refetched in place and
-  // the third run completes the job exactly.
+  // the rerun fails again, the failing (kb, cb) block is refetched in place
+  // and the third run completes the job exactly.
   task retry_weight_dbe();
     sk_layer         layer;
     sk_pass_t        passes      [$];
@@ -219,6 +220,7 @@
     int unsigned     cb;
     int unsigned     row;
     longint unsigned wt_bytes;
+    longint unsigned block_bytes;
     longint unsigned bound;
     bit              weight_done;
     bit              ended;
@@ -277,19 +279,129 @@
     sk_report::check(log_count(data0, 18, 5) >= 1, $sformatf(
                      "%s: no weight double error logged", what));
 
-    // the k-group's weights were read twice
-    wt_bytes = 0;
-    foreach (env.mem.ar_log[i]) begin
-      if (env.mem.ar_log[i].addr >= layer.wt_addr &&
-          env.mem.ar_log[i].addr < layer.wt_addr + 40'(layer.wt.size()))
-        wt_bytes += 32 * (longint'(env.mem.ar_log[i].len) + 1);
-    end
+    // the failing block was read twice, and the rest of the k-group once
+    wt_bytes = weight_bytes_read(layer, 0, layer.wt.size());
+    block_bytes = weight_bytes_read(layer, (kb * layer.cb_count + cb) * 576, 576);
     sk_report::note($sformatf("%s: %0d weight bytes read for %0d bytes of weights", what,
                               wt_bytes, layer.wt.size()));
-    sk_report::check(wt_bytes >= 2 * longint'(layer.wt.size()), $sformatf(
-                     "%s: weights not refetched (%0d bytes read)", what, wt_bytes));
+    sk_report::check(block_bytes >= 2 * 576, $sformatf(
+                     "%s: block (kb %0d, cb %0d) not refetched (%0d bytes read)", what, kb, cb,
+                     block_bytes));
+    sk_report::check(wt_bytes < 2 * longint'(layer.wt.size()), $sformatf(
+                     "%s: %0d weight bytes read, more than the failing block refetched", what,
+                     wt_bytes));
     env.check_job(layer);
     clear_job_state();
+  endtask
+
+  // Bytes of the weight buffer range [offset, offset + size) covered by read
+  // bursts
+  function longint unsigned weight_bytes_read(sk_layer layer, longint unsigned offset,
+                                              longint unsigned size);
+    longint unsigned first = longint'(layer.wt_addr) + offset;
+    longint unsigned last = first + size;
+    longint unsigned total = 0;
+    foreach (env.mem.ar_log[i]) begin
+      longint unsigned lo = longint'(env.mem.ar_log[i].addr);
+      longint unsigned hi = lo + 32 * (longint'(env.mem.ar_log[i].len) + 1);
+      if (lo < first) lo = first;
+      if (hi > last) hi = last;
+      if (hi > lo) total += hi - lo;
+    end
+    return total;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // retry_stream
+  // -------------------------------------------------------------------------
+  // Layers with C above 512 stream their weight rows for every pass, so a
+  // rerun pass streams its rows again. Two jobs: a partial sum flip in the
+  // second pass, after which the rerun passes must read their rows once
+  // more, and a double error put in a streamed weight row after its first
+  // write, which the first pass reads, so the pass is charged and the rerun
+  // streams a good copy. Both must complete exactly and recover.
+  task retry_stream();
+    sk_layer         layer;
+    sk_pass_t        passes      [$];
+    sk_fault_site    site;
+    string           what;
+    int              bits        [$];
+    int unsigned     array;
+    int unsigned     bit_index;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0       [$];
+    int unsigned     row;
+    longint unsigned clean_bytes;
+    longint unsigned wt_bytes;
+    longint unsigned bound;
+    bit              ended;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(80, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    for (int job = 0; job < 2; job++) begin
+      layer = make_layer(job == 0 ? "stream_psum" : "stream_wt_dbe", 1, 6, 6 + job, 520 + 80 * job,
+                         16 - 3 * job, job);
+      layer_passes(layer, passes);
+      bound = job_bound(layer);
+      clean_bytes = longint'(passes.size()) * layer.cb_count * 576;
+      env.read(sk_reg::job_count, count_before);
+      retry_flips = 0;
+      fault.armed = 1;
+      if (job == 0) begin
+        site = random_psum(array, bit_index);
+        fork
+          begin
+            bit done;
+            fault.wait_passes(1, bound, done);
+            if (done) fault.deposit_when_busy(site, 4, bound, done);
+            if (done) retry_flips++;
+          end
+        join_none
+      end else begin
+        row = $urandom_range(0, 8 * 64 - 1);
+        bit_pair(64, bits);
+        site = sk_fault::ram_word(SK_SITE_WT, 0, -1, int'(row), bits);
+        fork
+          begin
+            bit done;
+            fault.deposit_after(site, 1, 1, bound, done);
+            if (done) retry_flips++;
+          end
+        join_none
+      end
+      what = $sformatf("%s in %s", site.describe(), layer.name);
+
+      start_job(layer);
+      retry_wait(what, layer, ended);
+      if (!ended) return;
+      sk_report::check(retry_flips == 1, $sformatf("%s: the deposit never fired", what));
+      check_end(what, sk_reg::result_ok, 0, count_before);
+      env.read(sk_reg::suspect, suspect);
+      sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                       "%s: SUSPECT 0x%08h after a transient", what, suspect));
+      retry_log(what, data0);
+      if (job == 0)
+        sk_report::check(log_count(data0, array, 0) >= 1, $sformatf(
+                         "%s: no lane failure of array %0d logged", what, array));
+      else
+        sk_report::check(log_count(data0, 18, 5) >= 1, $sformatf(
+                         "%s: no weight double error logged", what));
+
+      // a rerun pass streams all its rows again
+      wt_bytes = weight_bytes_read(layer, 0, layer.wt.size());
+      sk_report::note($sformatf("%s: %0d weight bytes read, %0d for %0d passes without a rerun",
+                                what, wt_bytes, clean_bytes, passes.size()));
+      sk_report::check(wt_bytes >= clean_bytes + layer.cb_count * 576, $sformatf(
+                       "%s: %0d weight bytes read, no pass streamed its rows again", what,
+                       wt_bytes));
+      env.check_job(layer);
+      clear_job_state();
+    end
   endtask
 
   // -------------------------------------------------------------------------

@@ -23,6 +23,10 @@ module sk_seq_chk (
     wf_half,
     wf_kb0,
     wf_nkb,
+    wf_cb0,
+    wf_ncb,
+    wf_rows,
+    wf_par,
     wf_done,
     wo_valid,
     wo_ready,
@@ -114,6 +118,10 @@ module sk_seq_chk (
   input logic wf_half;
   input logic [SK_KB_W-1:0] wf_kb0;
   input logic [SK_NKB_W-1:0] wf_nkb;
+  input logic [SK_CB_W-1:0] wf_cb0;
+  input logic [SK_NCB_W-1:0] wf_ncb;
+  input logic wf_rows;
+  input logic wf_par;
   input logic wf_done;
   input logic wo_valid;
   input logic wo_ready;
@@ -186,8 +194,9 @@ module sk_seq_chk (
   logic stopped;
   logic [CNT_W-1:0] af_count;
   logic [CNT_W-1:0] wf_count;
+  logic [CNT_W-1:0] kg_count;
+  logic [CNT_W-1:0] st_count;
   logic [CNT_W-1:0] af_fill_count;
-  logic [CNT_W-1:0] wf_fill_count;
   logic [CNT_W-1:0] rewinds;
   logic [CNT_W-1:0] faults;
   logic [CNT_W-1:0] vf_pass_count;
@@ -196,16 +205,12 @@ module sk_seq_chk (
   logic [CNT_W-1:0] wo_count;
   logic [CNT_W-1:0] read_count;
   logic [CNT_W-1:0] retire_count;
-  logic vf_busy;
-  logic vf_fill_half;
-  logic [1:0] v_filled;
+  logic [1:0] vf_open;
   logic [1:0] acc_held;
   logic dr_busy;
   logic dr_half;
   logic [CNT_W-1:0] af_done_count;
   logic [CNT_W-1:0] wf_done_count;
-  logic [3:0] v_ncb[2];
-  logic [3:0] v_ntiles[2];
 
   // The sequencer's commit pulse; the properties below bound when it may
   // come
@@ -224,8 +229,9 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      kg_count      <= '0;
+      st_count      <= '0;
       af_fill_count <= '0;
-      wf_fill_count <= '0;
       rewinds       <= '0;
       faults        <= '0;
       vf_pass_count <= '0;
@@ -236,9 +242,7 @@ module sk_seq_chk (
       retire_count  <= '0;
       af_done_count <= '0;
       wf_done_count <= '0;
-      vf_busy       <= 1'b0;
-      vf_fill_half  <= 1'b0;
-      v_filled      <= 2'b00;
+      vf_open       <= 2'd0;
       acc_held      <= 2'b00;
       dr_busy       <= 1'b0;
       dr_half       <= 1'b0;
@@ -247,8 +251,9 @@ module sk_seq_chk (
       stopped       <= 1'b0;
       af_count      <= '0;
       wf_count      <= '0;
+      kg_count      <= '0;
+      st_count      <= '0;
       af_fill_count <= '0;
-      wf_fill_count <= '0;
       rewinds       <= '0;
       faults        <= '0;
       vf_pass_count <= '0;
@@ -259,7 +264,6 @@ module sk_seq_chk (
       retire_count  <= '0;
       af_done_count <= '0;
       wf_done_count <= '0;
-      v_filled      <= 2'b00;
       acc_held      <= 2'b00;
     end else begin
       if (done_valid) job_active <= 1'b0;
@@ -267,8 +271,9 @@ module sk_seq_chk (
       if (job_active && fault_seen) faults <= faults + 1;
       if (af_hs) af_count <= af_count + 1;
       if (wf_hs) wf_count <= wf_count + 1;
+      if (wf_hs && !refetch && wf_par) kg_count <= kg_count + 1;
+      if (wf_hs && !refetch && !wf_par) st_count <= st_count + 1;
       if (af_hs && !refetch) af_fill_count <= af_fill_count + 1;
-      if (wf_hs && !refetch) wf_fill_count <= wf_fill_count + 1;
       if (commit) rewinds <= '0;
       else if (rewind) rewinds <= rewinds + 1;
       if (af_done) af_done_count <= af_done_count + 1;
@@ -278,17 +283,8 @@ module sk_seq_chk (
       if (wo_read_done) read_count <= read_count + 1;
       if (wo_retired) retire_count <= retire_count + 1;
 
-      if (vf_hs) begin
-        vf_busy             <= 1'b1;
-        vf_fill_half        <= vf_v_half;
-        v_filled[vf_v_half] <= 1'b0;
-        v_ncb[vf_v_half]    <= vf_ncb;
-        v_ntiles[vf_v_half] <= vf_ntiles;
-        if (vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
-      end else if (vf_done) begin
-        vf_busy                <= 1'b0;
-        v_filled[vf_fill_half] <= 1'b1;
-      end
+      vf_open <= vf_open + 2'(vf_hs) - 2'(vf_done);
+      if (vf_hs && vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
 
       if (dr_hs) begin
         dr_busy  <= 1'b1;
@@ -304,9 +300,9 @@ module sk_seq_chk (
       // A rewind drops every uncommitted pass with its V and accumulator
       // halves and runs again from the commit point
       if (rewind) begin
+        st_count      <= '0;
         vf_pass_count <= commit_count;
         dr_count      <= commit_count;
-        v_filled      <= 2'b00;
         acc_held      <= 2'b00;
       end
     end
@@ -357,7 +353,7 @@ module sk_seq_chk (
 
   a_wf_stable :
   assert property (@(posedge clk) disable iff (rst) wf_valid && !wf_ready |=> !wf_valid || $stable(
-      {wf_half, wf_kb0, wf_nkb}
+      {wf_half, wf_kb0, wf_nkb, wf_cb0, wf_ncb, wf_rows, wf_par}
   ));
 
   a_vf_hold :
@@ -379,8 +375,16 @@ module sk_seq_chk (
   a_af_alternate :
   assert property (@(posedge clk) disable iff (rst) af_hs && !refetch |-> af_half == af_fill_count[0]);
 
+  // K-group fills and streamed row fills each alternate their own halves,
+  // and a rewind restarts the row stream; a refetch rewrites a held half
   a_wf_alternate :
-  assert property (@(posedge clk) disable iff (rst) wf_hs && !refetch |-> wf_half == wf_fill_count[0]);
+  assert property (@(posedge clk) disable iff (rst)
+    wf_hs && !refetch |-> wf_half == (wf_par ? kg_count[0] : st_count[0]));
+
+  a_wf_kind :
+  assert property (@(posedge clk) disable iff (rst)
+    wf_valid |-> (wf_rows || wf_par) && (wf_par || wf_nkb == 1) &&
+      (!wf_rows || (wf_ncb != '0 && wf_ncb <= SK_CB_HALF)));
 
   a_af_done :
   assert property (@(posedge clk) disable iff (rst) af_done |-> af_done_count < af_count);
@@ -388,8 +392,12 @@ module sk_seq_chk (
   a_wf_done :
   assert property (@(posedge clk) disable iff (rst) wf_done |-> wf_done_count < wf_count);
 
-  a_vf_one :
-  assert property (@(posedge clk) disable iff (rst) vf_hs |-> !vf_busy);
+  // A V fill can be taken while the one before it ends its checks
+  a_vf_two :
+  assert property (@(posedge clk) disable iff (rst) vf_hs |-> vf_open < 2'd2);
+
+  a_vf_done :
+  assert property (@(posedge clk) disable iff (rst) vf_done |-> vf_open != 2'd0);
 
   a_dr_one :
   assert property (@(posedge clk) disable iff (rst) dr_hs |-> !dr_busy);
@@ -405,7 +413,7 @@ module sk_seq_chk (
 
   a_rewind_quiet :
   assert property (@(posedge clk) disable iff (rst)
-    rewind |-> !vf_busy && !dr_busy && !vf_valid && !dr_valid && !cl_in_valid && !refetch);
+    rewind |-> vf_open == 2'd0 && !dr_busy && !vf_valid && !dr_valid && !cl_in_valid && !refetch);
 
   a_rewind_cause :
   assert property (@(posedge clk) disable iff (rst) rewind |-> faults != 0);
@@ -423,16 +431,8 @@ module sk_seq_chk (
   // =========================================================================
   // Pass pipeline
   // =========================================================================
-  // No V fill into a half the accumulate still reads, and no read of a half
-  // before its fill has ended
-  a_v_fill_excl :
-  assert property (@(posedge clk) disable iff (rst)
-    vb_rd_en |-> !(vf_busy && vb_rd_half == vf_fill_half) && v_filled[vb_rd_half]);
-
-  a_v_addr :
-  assert property (@(posedge clk) disable iff (rst)
-    vb_rd_en |-> {1'b0, vb_rd_addr[5:3]} < v_ncb[vb_rd_half] &&
-      {1'b0, vb_rd_addr[2:0]} < v_ntiles[vb_rd_half]);
+  // The order of V fills and reads on each half is checked word by word in
+  // the scratchpad checker.
 
   // No accumulate into a half whose pass has not committed
   a_acc_committed :
@@ -537,6 +537,10 @@ bind sk_seq sk_seq_chk u_seq_chk (
     .wf_half       (wf_half),
     .wf_kb0        (wf_kb0),
     .wf_nkb        (wf_nkb),
+    .wf_cb0        (wf_cb0),
+    .wf_ncb        (wf_ncb),
+    .wf_rows       (wf_rows),
+    .wf_par        (wf_par),
     .wf_done       (wf_done),
     .wo_valid      (wo_valid),
     .wo_ready      (wo_ready),

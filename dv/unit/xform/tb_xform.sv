@@ -59,6 +59,7 @@ module tb_xform;
   logic [SK_CB_W-1:0] vf_cb0;
   logic [3:0] vf_ncb;
   wire vf_done;
+  wire vf_near;
 
   wire [SK_ACT_BANKS-1:0] act_rd_en;
   wire act_rd_half;
@@ -67,6 +68,8 @@ module tb_xform;
 
   wire vb_wr_en;
   wire [SK_SLOT_W-1:0] act_rd_slot;
+  wire act_rd_tag;
+  wire xf_err_tag;
   wire vb_wr_half;
   wire [SK_VB_AW-1:0] vb_wr_addr;
   wire [SK_NARR*SK_VB_DW-1:0] vb_wr_data;
@@ -133,11 +136,13 @@ module tb_xform;
       .vf_cb0         (vf_cb0),
       .vf_ncb         (vf_ncb),
       .vf_done        (vf_done),
+      .vf_near        (vf_near),
       .act_rd_en      (act_rd_en),
       .act_rd_half    (act_rd_half),
       .act_rd_addr    (act_rd_addr),
       .act_rd_data    (act_rd_code),
       .act_rd_slot    (act_rd_slot),
+      .act_rd_tag     (act_rd_tag),
       .vb_wr_en       (vb_wr_en),
       .vb_wr_half     (vb_wr_half),
       .vb_wr_addr     (vb_wr_addr),
@@ -153,6 +158,7 @@ module tb_xform;
       .xf_err_src     (xf_err_src),
       .xf_err_kind    (xf_err_kind),
       .xf_err_slot    (xf_err_slot),
+      .xf_err_tag     (xf_err_tag),
       .xf_err_syndrome(xf_err_syndrome)
   );
 
@@ -217,6 +223,7 @@ module tb_xform;
   longint cycle;
   longint accept_cycle;
   longint done_cycle;
+  longint near_cycle;
   longint first_write_cycle;
   longint last_write_cycle;
   int writes_seen;
@@ -226,6 +233,7 @@ module tb_xform;
   // The V word of a window is written 3 cycles after its read data returns.
   bit read_hist[8];
   int slot_hist[8];
+  bit tag_hist[8];
 
   always @(posedge clk) begin
     cycle++;
@@ -235,11 +243,17 @@ module tb_xform;
       reads += longint'($countones(act_rd_en));
       read_hist[cycle%8] = |act_rd_en;
       slot_hist[cycle%8] = int'(act_rd_slot);
+      tag_hist[cycle%8] = act_rd_tag;
       if (vb_wr_en && read_hist[(cycle-5)%8]) begin
         check(slot_hist[(cycle-3)%8] == int'(vb_wr_addr[SK_SLOT_W-1:0]), $sformatf(
               "act_rd_slot %0d with the read data of the window of slot %0d",
               slot_hist[(cycle-3)%8],
               vb_wr_addr[SK_SLOT_W-1:0]
+              ));
+        check(tag_hist[(cycle-3)%8] == vb_wr_half, $sformatf(
+              "act_rd_tag %0d with the read data of a window written to V half %0d",
+              tag_hist[(cycle-3)%8],
+              vb_wr_half
               ));
       end
       if (vb_wr_en) begin
@@ -257,6 +271,9 @@ module tb_xform;
       if (vf_done) begin
         done_count++;
         done_cycle = cycle;
+      end
+      if (vf_near) begin
+        near_cycle = cycle;
       end
     end
   end
@@ -354,7 +371,7 @@ module tb_xform;
       0: lay_cb = rand_range(1, 4);
       1: lay_cb = rand_range(5, 16);
       2: lay_cb = rand_range(17, 40);
-      default: lay_cb = rand_range(41, SK_CB_MAX_RUN);
+      default: lay_cb = rand_range(41, SK_CB_MAX);
     endcase
     for (int s = 0; s < SHAPES; s++) begin
       if (lay_cb <= SHAPE_CB[s]) allowed.push_back(s);
@@ -669,6 +686,11 @@ module tb_xform;
           last_write_cycle - first_write_cycle + 1
           ));
     check(done_cycle > last_write_cycle, "vf_done after the last V write");
+    check(last_write_cycle - near_cycle == longint'(SK_VF_NEAR), $sformatf(
+          "vf_near %0d cycles before the last V write, expected %0d",
+          last_write_cycle - near_cycle,
+          SK_VF_NEAR
+          ));
     fill_latency = int'(done_cycle - accept_cycle) - c.ncb * c.ntiles;
   endtask
 

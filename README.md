@@ -19,8 +19,9 @@ and one level interrupt reports completion and errors.
 - Dense 3x3 layers, pad 0 or 1, bit-exact against direct convolution, with
   per-channel bias, int32 multiplier, shift with half-up rounding, ReLU and
   int8 saturation.
-- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 512, K from 1 to
-  4,096, byte-granular NHWC addresses and strides.
+- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 2,048, K from 1 to
+  4,096, byte-granular NHWC addresses and strides. Above C = 512 the weight
+  rows of each pass stream through the weight store.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
@@ -43,10 +44,16 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 691, 314, 912 and 931 | `make test` (`retry_stages`) |
+| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 684, 307, 905 and 924 | `make test` (`retry_stages`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.65% (493 corrected, 939 detected and recovered, 561 harmless, 7 missed) | `make test` (`fault_campaign`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (10 unit rows killed, m02, m08 and m15 proved) and `make mutants` on m04 and m07; the other 14 top-level kills are from the first run |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
+| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
+| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
+| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
+
+The requirements set no utilization target for the three deeper layers. The
+known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
 
@@ -85,11 +92,15 @@ installs the Python packages, checks the tools and runs the test command:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
-| `test` | Reference model against onnxruntime, unit tests, top-level tests |
+| `test` | Reference model against onnxruntime, unit tests, top-level tests (`JOBS` runs in parallel, all cores by default) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants-ci` | The mutant rows whose test is a unit testbench or an eqy proof, with their tally |
 | `mutants` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI, because each top-level row rebuilds the testbench) |
 | `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; `doc/test_plan.rst`, section 2.6) |
+
+The top-level testbench simulates about 10,000 clock cycles per second on one
+core, so `make test` runs its top-level tests side by side. The longest run,
+`rate_c2048` (650,000 cycles), takes about a minute on its own.
 
 ## Documents
 
