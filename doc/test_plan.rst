@@ -228,9 +228,13 @@ the job state, the register interface and the queue registers left unmatched
 was stopped unfinished after 20 minutes, with 648 of its 3,168 partitions
 done, so m01 is waived.
 
+Row m19 left the table when its line was removed from the input transform,
+and a later draw (seed merlin) added m31 in the same unit and class. The ids
+of rows that left are not reused.
+
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
-command in the README. It runs the ten rows whose test is a unit testbench (m16
-and m18 to m26) and the three eqy proofs (m02, m08, m15), prints the tally per
+command in the README. It runs the ten rows whose test is a unit testbench (m16,
+m18, m20 to m26 and m31) and the three eqy proofs (m02, m08, m15), prints the tally per
 unit, and fails on any row that is neither killed nor proved. The runs below
 were made on the shared eight-core machine with a load average of 18 to 25
 from other work, so their wall-clock times are several times those of an idle
@@ -242,8 +246,8 @@ the ten-minute set.
 =====================================  ===========  ==========  ==========
 Run                                    Rows         Wall clock  CPU time
 =====================================  ===========  ==========  ==========
-``make mutants-ci``, three at a time   10 killed,   19.7 min    32.5 min
-                                       3 proved
+``make mutants-ci``, three at a time,  10 killed,   19.7 min    32.5 min
+before m19 left and m31 was drawn      3 proved
 Unit testbench rows alone, an earlier  10 killed    25.2 min    21.8 min
 run
 eqy proof of m15 alone                 1 proved     14 s        22 s

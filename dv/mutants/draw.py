@@ -717,7 +717,8 @@ def main():
     if args.list:
         return 0
 
-    first = len(rows) + 1
+    # Ids continue after the highest one, so a row that left is never reused
+    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for offset, row in enumerate(new_rows):
         row["id"] = f"m{first + offset:02d}"
     if not header:
