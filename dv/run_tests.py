@@ -4,7 +4,8 @@
 # ---------------------------------------------------------------------------
 """Run the top-level testbench once per (test, seed) and tally the results.
 
-A run passes when the simulator exits 0 and prints the testbench's PASS line.
+A run passes when the simulator exits 0, prints the testbench's PASS line and
+prints no simulator error, so a failed bound assertion fails its run.
 Runs named in dv/known_issues.txt are reported but do not fail the tally.
 """
 import argparse
@@ -115,7 +116,10 @@ def main():
             run = f"{test}.{seed_name}"
             log = log_dir / f"{run}.log"
             log.write_text(out)
-            ok = code == 0 and f"PASS {test}" in out
+            errors = sum(1 for line in out.splitlines() if "%Error" in line)
+            ok = code == 0 and f"PASS {test}" in out and errors == 0
+            if errors:
+                print(f"  {run}: {errors} simulator error lines (assertions)")
             for line in out.splitlines():
                 if line.startswith("RESULT") or line.startswith("MEASURE"):
                     print(f"  {run}: {line}")
