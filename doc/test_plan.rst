@@ -373,63 +373,67 @@ ends the run. Verilator switches every assertion at once, so the AXI protocol
 checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
-One run of ``make test`` (``fault_campaign``, seed lichen) counted 2,000 flips
-in 305 jobs and 683,522 cycles. 99.65% of them were corrected, detected or
-harmless, against the target of 99%. Every detection was recovered by the
-retry, so no flip was detected and stopped. The run left 177 flips in passes
-rerun for another flip and 81 RAM flips whose word was not read again out of
-the count, and it saw one correction with no flipped word read, which was not
-traced further. The table gives the classes per site class.
+One run of ``make test`` (``fault_campaign``, seed lichen) on the present
+design counted 2,000 flips in 309 jobs and 656,602 cycles. 99.85% of them were
+corrected, detected or harmless, against the target of 99%. Every detection was
+recovered by the retry, so no flip was detected and stopped. The run left 190
+flips in passes discarded or rerun for another flip and 84 RAM flips whose word
+was not read again out of the count, and it saw two corrections with no flipped
+word read, which were not traced further. The table gives the classes per site
+class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                156          0        109        0        47       0
-PE product                    101          0         72        0        29       0
-PE V, column 0                 88          0         61        0        27       0
-PE V, columns 1-8             117          0         84        0        33       0
-PE active weight               93          0         49        0        44       0
-PE shadow weight               75          0         57        0        18       0
-PE valid and swap              55          0         15        0        39       1
-Checksum column                93          0         75        0        18       0
-Skew and weight delay          62          0         36        0        26       0
-Deskew                         58          0         39        0        19       0
-Accumulate stage               80          0         49        0        31       0
-Array checks                   41          0         39        0         2       0
-Input transform               125          0         95        0        25       5
-Input sum check                56          0         41        0        15       0
-Weight transform              122          0         59        0        63       0
-Output transform              103          0         45        0        57       1
-Output checks                  82          0         14        0        68       0
-Activation RAM                123        123          0        0         0       0
-V RAM                          76         76          0        0         0       0
-Weight RAM                    101        101          0        0         0       0
-Accumulator RAM               102        102          0        0         0       0
-Staging RAM                    91         91          0        0         0       0
-Total                       2,000        493        939        0       561       7
+PE partial sum                156          0         98        0        58       0
+PE product                     96          0         71        0        25       0
+PE V, column 0                 82          0         56        0        26       0
+PE V, columns 1-8             103          0         69        0        34       0
+PE active weight               99          0         57        0        42       0
+PE shadow weight               91          0         71        0        20       0
+PE valid and swap              56          0         16        0        40       0
+Checksum column                85          0         60        0        25       0
+Skew and weight delay          74          0         46        0        27       1
+Deskew                         54          0         36        0        18       0
+Accumulate stage               72          0         50        0        22       0
+Array checks                   38          0         37        0         1       0
+Input transform               147          0        119        0        27       1
+Input sum check                52          0         39        0        13       0
+Weight transform              106          0         46        0        60       0
+Output transform              110          0         46        0        63       1
+Output checks                  87          0         21        0        66       0
+Activation RAM                123        122          1        0         0       0
+V RAM                          72         72          0        0         0       0
+Weight RAM                     88         88          0        0         0       0
+Accumulator RAM               114        114          0        0         0       0
+Staging RAM                    95         95          0        0         0       0
+Total                       2,000        491        939        0       567       3
 ==========================  =====  =========  =========  =======  ========  ======
 
-The seven misses are listed below with the layer and pass in which the flip
+The three misses are listed below with the layer and pass in which the flip
 fell.
 
-============================================  ===  =======  ===============  =====================================
-Register (under sk_tb_top.u_dut)              Bit  Cycle    Layer, pass      Effect
-============================================  ===  =======  ===============  =====================================
-u_xform.u_in.act_rd_addr_reg                  150  9,862    campaign_7, 3    12 output bytes wrong, no report
-u_xform.u_in.grid_rot_x_reg                   1    114,493  campaign_17, 0   3 output bytes wrong, no report
-u_xform.u_in.patch_x_reg                      9    237,657  campaign_86, 3   14 output bytes wrong, no report
-u_xform.u_in.tile_x_reg                       30   303,546  target, 23       170 output bytes wrong, no report
-u_cluster array 6, PE (6, 8), v_swap_reg      0    502,540  campaign_191, 0  No job end within 14,032 cycles
-u_xform.u_in.tile_x_reg                       82   563,560  campaign_216, 0  51 output bytes wrong, no report
-u_out.u_xform.tag_reg                         74   624,763  campaign_252, 5  2 output bytes wrong, no report
-============================================  ===  =======  ===============  =====================================
+==================================================  ===  =======  ===============  ==========================
+Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
+==================================================  ===  =======  ===============  ==========================
+u_cluster array 4, skew row 4, swap_skew_reg        3    137,390  campaign_33, 4   26 output bytes wrong
+u_xform.u_in.grid_col_off_reg                       11   152,934  campaign_42, 11  4 output bytes wrong
+u_out.u_xform.tag_reg                               38   363,317  campaign_119, 7  2 output bytes wrong
+==================================================  ===  =======  ===============  ==========================
 
-The five input-transform misses are address and tile registers. They make the
-transform read the wrong pixels, and the sum check is taken from the same
-wrong patch, so it agrees (known issue addr_protection). The output-transform
-tag carries a result to the wrong staging place after the checks. The swap
-flag of a checksum-column PE left the job without an end and without a
-status, which breaks the no-hang invariant.
+The skew register delays the weight swap of one PE row. A flip makes the whole
+row, its checksum PE included, compute with the other weight bank for a block,
+so the lane relation holds while the row's results are wrong. The input
+transform's column offset moves a window alike for the transform and its sum
+check (known issue xform_window_stages). The output-transform tag carries a
+result to the wrong staging place after the checks (known issue
+drain_addresses).
+
+An earlier run of the campaign, on the design before the parity on the input
+transform's read requests and the deep-layer changes, missed seven flips: five
+input-transform address and tile registers, the output-transform tag, and a
+flip of ``v_swap_reg`` in a checksum-column PE after which the job had not
+ended within the campaign's bound of 14,032 cycles.
 
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
