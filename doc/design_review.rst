@@ -44,9 +44,11 @@ The findings are listed below.
        outstanding) and ``retry_third_failure`` (three failures of the last
        pass with writes outstanding: FAULT, suspect, committed passes written
        once). The sequencer checker bounds rewinds between commits.
-       ``make formal`` checks the retry bound (tasks retry and third) and the
-       write order (order, fields, rerun, once) at small sizes, and the
-       sequencer unit test stops jobs with committed passes waiting for the
+       ``make formal`` at small sizes proves that a third failure stops the
+       job (task third, k-induction) and checks the write order and that no
+       committed pass runs again to depth 40 (tasks order and rerun). Its
+       tasks retry and stop are undecided, fields fails at depth 44 and once
+       has not reached its depth (known issues). The sequencer unit test stops jobs with committed passes waiting for the
        write client. The write-once checker of every top-level test covers
        the write side.
    * - DR-3
@@ -190,8 +192,9 @@ The findings are listed below.
      - Each ring record holds its own failure count and charged flag.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
        pass, job completes). The sequencer unit test runs two and three
-       failures of one pass and one failure in each of three passes, and
-       ``make formal`` checks the retry bound (tasks retry and third).
+       failures of one pass and one failure in each of three passes.
+       ``make formal`` proves that a third failure stops the job (task
+       third); its retry-bound task is undecided (known issue).
 
 2 Smaller corrections
 =====================

@@ -100,7 +100,7 @@ installs the Python packages, checks the tools and runs the test command:
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants-ci` | The mutant rows whose test is a unit testbench or an eqy proof, with their tally |
 | `mutants` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI, because each top-level row rebuilds the testbench) |
-| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; `doc/test_plan.rst`, section 2.6) |
+| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; it fails today, because four of its seven tasks are undecided or fail, as the known-issues list says; `doc/test_plan.rst`, section 2.6) |
 
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
