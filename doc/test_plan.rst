@@ -71,7 +71,10 @@ dv/unit/seq                            Sequencer with stub neighbours: every V f
                                        one failure in each of three passes; aborts,
                                        SLVERR, DECERR and timeout with passes in
                                        flight and with committed passes still
-                                       waiting for the write client
+                                       waiting for the write client. The transform
+                                       stub keeps the V fill timing (vf_near, two
+                                       fills in flight, tagged reports), and no V
+                                       read may meet the writes of a fill
 =====================================  ===============================================
 
 2.3 Top-level tests

@@ -74,14 +74,19 @@ module tb_seq;
   wire  [  TILES_W-1:0] vf_tile_x;
   wire  [  SK_CB_W-1:0] vf_cb0;
   wire  [          3:0] vf_ncb;
+  wire                  vf_v_half;
   logic                 vf_done;
+  logic                 vf_near;
   wire                  wt_rd_en;
+  wire                  vb_rd_en;
+  wire                  vb_rd_half;
   wire                  cl_in_valid;
   wire  [SK_SLOT_W-1:0] cl_in_slot;
   wire                  cl_in_last;
   wire  [SK_PASS_W-1:0] cl_in_pass;
   logic [SK_PASS_W-1:0] cl_acc_pass;
   logic [SK_SLOT_W-1:0] xf_act_slot;
+  logic                 xf_act_tag;
   logic [SK_PASS_W-1:0] cl_err_pass;
   logic                 cl_pass_done;
   wire                  dr_valid;
@@ -100,6 +105,7 @@ module tb_seq;
   logic [SK_KIND_W-1:0] xf_err_kind;
   logic [SK_SLOT_W-1:0] xf_err_slot;
   logic [         31:0] xf_err_syndrome;
+  logic                 xf_err_tag;
   logic                 cl_err_valid;
   logic [ SK_SRC_W-1:0] cl_err_src;
   logic [SK_KIND_W-1:0] cl_err_kind;
@@ -183,7 +189,7 @@ module tb_seq;
       .vf_valid          (vf_valid),
       .vf_ready          (vf_ready),
       .vf_act_half       (),
-      .vf_v_half         (),
+      .vf_v_half         (vf_v_half),
       .vf_ntiles         (vf_ntiles),
       .vf_reg_ty0        (),
       .vf_reg_tx0        (),
@@ -192,13 +198,14 @@ module tb_seq;
       .vf_cb0            (vf_cb0),
       .vf_ncb            (vf_ncb),
       .vf_done           (vf_done),
+      .vf_near           (vf_near),
       .wt_rd_en          (wt_rd_en),
       .wt_rd_half        (),
       .wt_rd_row         (),
       .wx_valid          (),
       .wx_row            (),
-      .vb_rd_en          (),
-      .vb_rd_half        (),
+      .vb_rd_en          (vb_rd_en),
+      .vb_rd_half        (vb_rd_half),
       .vb_rd_addr        (),
       .cl_in_valid       (cl_in_valid),
       .cl_in_slot        (cl_in_slot),
@@ -210,6 +217,7 @@ module tb_seq;
       .cl_in_pass        (cl_in_pass),
       .cl_acc_pass       (cl_acc_pass),
       .xf_act_slot       (xf_act_slot),
+      .xf_act_tag        (xf_act_tag),
       .cl_err_pass       (cl_err_pass),
       .cl_pass_done      (cl_pass_done),
       .dr_valid          (dr_valid),
@@ -231,6 +239,7 @@ module tb_seq;
       .xf_err_kind       (xf_err_kind),
       .xf_err_slot       (xf_err_slot),
       .xf_err_syndrome   (xf_err_syndrome),
+      .xf_err_tag        (xf_err_tag),
       .cl_err_valid      (cl_err_valid),
       .cl_err_src        (cl_err_src),
       .cl_err_kind       (cl_err_kind),
@@ -382,20 +391,30 @@ module tb_seq;
   // ===========================================================================
   // Ready signals are drawn every cycle; each command is answered after a
   // random latency, in order. A stop abandons the read clients, whose reads
-  // still drain for a few cycles.
+  // still drain for a few cycles. The transform keeps the fixed timing of its
+  // interface, because the sequencer starts a chunk on vf_near.
   logic af_busy;
   logic wf_busy;
   logic wo_busy;
-  logic vf_busy;
+  wire vf_busy;
   logic dr_busy;
   logic dr_done_q;
   int af_timer;
   int wf_timer;
   int wo_timer;
-  int vf_timer;
+  longint vf_read_end;
   int dr_timer;
   int rd_tail;
   int retire_timers[$];
+
+  typedef struct {
+    logic   half;
+    longint near_at;
+    longint done_at;
+  } vf_cmd_t;
+  vf_cmd_t vf_cmds[$];
+  longint vf_first_write[2];
+  longint vf_last_write[2];
   logic [CL_LAT:1] last_pipe;
   int ready_pct;
   int read_lat_max;
@@ -490,34 +509,86 @@ module tb_seq;
       wo_ready <= !wo_busy && !(wo_valid && wo_ready) && !wo_hold && ($urandom_range(
           99
       ) < ready_pct);
-      vf_ready <= !vf_busy && !(vf_valid && vf_ready) && ($urandom_range(99) < ready_pct);
+      vf_ready <= cycle >= vf_read_end && !(vf_valid && vf_ready) && ($urandom_range(
+          99
+      ) < ready_pct);
       dr_ready <= !dr_busy && !(dr_valid && dr_ready) && ($urandom_range(99) < ready_pct);
       dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
           !(af_valid && af_ready) && !(wf_valid && wf_ready) && !(wo_valid && wo_ready);
     end
   end
 
-  // Transform and output unit
+  // Transform: one window per cycle from the cycle after a command is taken,
+  // the next command taken in the cycle after the last window, the first V
+  // write SK_VF_WR_LAT cycles after the command and vf_near SK_VF_NEAR cycles
+  // before the last write. A command with a zero count is timed as one window
+  // with no write. The done comes 1 to 4 cycles after the last write, in
+  // command order.
+  assign vf_busy = vf_cmds.size() != 0;
+
   always @(posedge clk) begin
     if (rst) begin
-      vf_busy <= 1'b0;
+      vf_done     <= 1'b0;
+      vf_near     <= 1'b0;
+      xf_act_tag  <= 1'b0;
+      vf_read_end <= 0;
+      vf_cmds.delete();
+      vf_first_write = '{0, 0};
+      vf_last_write  = '{-SK_SPAD_WR_LAT, -SK_SPAD_WR_LAT};
+    end else begin
       vf_done <= 1'b0;
+      vf_near <= 1'b0;
+      foreach (vf_cmds[i]) if (vf_cmds[i].near_at == cycle + 1) vf_near <= 1'b1;
+      if (vf_valid && vf_ready) begin
+        vf_cmd_t cmd;
+        longint  windows;
+        longint  last_write;
+        windows = longint'(vf_ntiles) * longint'(vf_ncb);
+        if (windows == 0) windows = 1;
+        last_write = cycle + windows + SK_VF_WR_LAT - 1;
+        watch(vf_cmds.size() < 2, "V fill taken with two fills in flight");
+        cmd.half    = vf_v_half;
+        cmd.near_at = last_write - SK_VF_NEAR;
+        cmd.done_at = last_write + $urandom_range(4, 1);
+        if (vf_cmds.size() != 0 && cmd.done_at <= vf_cmds[$].done_at) begin
+          cmd.done_at = vf_cmds[$].done_at + 1;
+        end
+        vf_cmds.push_back(cmd);
+        if (vf_ntiles != 0 && vf_ncb != 0) begin
+          vf_first_write[vf_v_half] = cycle + SK_VF_WR_LAT;
+          vf_last_write[vf_v_half]  = last_write;
+        end
+        vf_read_end <= cycle + windows;
+      end
+      if (vf_cmds.size() != 0 && vf_cmds[0].done_at == cycle + 1) begin
+        vf_done <= 1'b1;
+        void'(vf_cmds.pop_front());
+      end
+      xf_act_tag <= (vf_cmds.size() != 0) ? vf_cmds[0].half : 1'b0;
+
+      // A V half is single-port, so no read may meet the writes of a fill
+      if (vb_rd_en) begin
+        watch(
+            cycle < vf_first_write[vb_rd_half] ||
+                  cycle >= vf_last_write[vb_rd_half] + SK_SPAD_WR_LAT,
+            $sformatf(
+            "V half %0d read in cycle %0d, its fill writes cycles %0d to %0d",
+            vb_rd_half,
+            cycle,
+            vf_first_write[vb_rd_half],
+            vf_last_write[vb_rd_half]
+            ));
+      end
+    end
+  end
+
+  // Output unit
+  always @(posedge clk) begin
+    if (rst) begin
       dr_busy <= 1'b0;
       dr_done <= 1'b0;
     end else begin
-      vf_done <= 1'b0;
       dr_done <= 1'b0;
-      if (vf_valid && vf_ready) begin
-        vf_busy  <= 1'b1;
-        vf_timer <= vf_ntiles * vf_ncb + $urandom_range(6, 2);
-      end else if (vf_busy) begin
-        if (vf_timer == 0) begin
-          vf_busy <= 1'b0;
-          vf_done <= 1'b1;
-        end else begin
-          vf_timer <= vf_timer - 1;
-        end
-      end
       if (dr_valid && dr_ready) begin
         dr_busy  <= 1'b1;
         dr_timer <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
@@ -554,6 +625,8 @@ module tb_seq;
   int dr_next;
   int dr_cur;
   int vf_cur;
+  logic vf_cur_half;
+  longint vf_cur_cycle;
   int commit_count;
   int wo_count;
   int read_count;
@@ -666,8 +739,10 @@ module tb_seq;
                 "V fill of pass %0d (next %0d, commit point %0d) fields", i, vf_next, commit_count
                 ));
           if (i >= 0) begin
-            vf_cur  <= i;
-            vf_next <= i + 1;
+            vf_cur       <= i;
+            vf_cur_half  <= vf_v_half;
+            vf_cur_cycle <= cycle;
+            vf_next      <= i + 1;
             vf_fills[i]++;
             fail_mark[i] = 1'b0;
           end
@@ -743,6 +818,7 @@ module tb_seq;
     xf_err_kind      <= '0;
     xf_err_slot      <= '0;
     xf_err_syndrome  <= '0;
+    xf_err_tag       <= 1'b0;
     cl_err_valid     <= 1'b0;
     cl_err_src       <= '0;
     cl_err_kind      <= '0;
@@ -899,12 +975,15 @@ module tb_seq;
   // Each puts one failure in pass p, in the stage named, and returns. The
   // failure is logged with the tile of its slot.
 
-  // V fill: an input-transform report while pass p fills
+  // V fill: an input-transform report while pass p fills, tagged with the V
+  // half of its fill. It comes 3 cycles after the fill is taken, before that
+  // fill's vf_done, while the fill before it may still be in flight.
   task automatic fail_vfill(int p, int slot);
-    `WAIT_FOR(vf_busy && vf_cur == p && fail_mark[p] == 1'b0)
+    `WAIT_FOR(vf_busy && vf_cur == p && cycle == vf_cur_cycle + 1 && fail_mark[p] == 1'b0)
     repeat (2) @(negedge clk);
     mark_fail(p);
     xf_err_valid    <= 1'b1;
+    xf_err_tag      <= vf_cur_half;
     xf_err_src      <= SK_SRC_IN_XFORM;
     xf_err_kind     <= SK_KIND_IN_SUM;
     xf_err_slot     <= SK_SLOT_W'(slot);
