@@ -33,7 +33,7 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
               retry_third_failure retry_weight_dbe retry_stages \
               detect_xform_addr detect_acc_tag detect_decoded \
-              stride_limits vfill_ready_hold \
+              stride_limits vfill_ready_hold flip_no_hang \
               fault_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top clean

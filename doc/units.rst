@@ -260,6 +260,12 @@ does not depend on it, because every rewind reruns all uncommitted passes,
 and the record of a pass that is not in flight is cleared when it is next
 written.
 
+A flipped count must not keep a unit busy, because the recovery waits for
+the V fill and the drain to finish. The input transform's window loops
+therefore also end at slot 7 and cb 7, and the drain loop at slot 7 and kb
+7, whatever counts they hold. A V fill with a count of 0 or above 8 issues
+at most 64 windows and is reported by the command check.
+
 The window and bank stages of the input transform ahead of the read request
 (tile select, window rows and columns) form the address by arithmetic and
 carry no parity. A flip there moves a whole window consistently for the

@@ -41,6 +41,7 @@ SEEDS = {
     "detect_decoded": [("dace", 179), ("rudd", 181)],
     "stride_limits": [("kite", 109)],
     "vfill_ready_hold": [("wren", 113), ("finch", 127)],
+    "flip_no_hang": [("sedge", 191), ("bulrush", 193)],
     "fault_campaign": [("lichen", 113)],
 }
 

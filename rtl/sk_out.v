@@ -136,8 +136,10 @@ module sk_out (
   reg                  ck_issue;
 
   wire                 accept = dr_valid & dr_ready_reg;
-  wire                 last_slot = ({1'b0, slot_reg} == ntiles_reg - 4'd1);
-  wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1);
+  // The loop also ends at the last slot and kb that a pass can hold, so a
+  // flipped count of 0 or above 8 cannot keep the drain running forever
+  wire                 last_slot = ({1'b0, slot_reg} == ntiles_reg - 4'd1) | (&slot_reg);
+  wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1) | (&kb_reg);
   wire                 last_item = last_slot & last_kb;
   wire                 wr_last;
   wire                 ck_last_sample;

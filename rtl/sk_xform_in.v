@@ -149,8 +149,12 @@ module sk_xform_in (
 
   wire accept = vf_valid & ready_reg;
   wire cmd_empty = (vf_ntiles == 4'd0) | (vf_ncb == 4'd0);
-  wire slot_end = ({1'b0, slot_reg} == ntiles_reg - 4'd1);
-  wire cb_end = ({1'b0, cb_local_reg} == ncb_reg - 4'd1);
+
+  // The loops also end at the last slot and cb that a chunk can hold. A
+  // flipped count of 0 or above 8 would otherwise never match, and the V
+  // fill would hold off the recovery that its own command check started.
+  wire slot_end = ({1'b0, slot_reg} == ntiles_reg - 4'd1) | (&slot_reg);
+  wire cb_end = ({1'b0, cb_local_reg} == ncb_reg - 4'd1) | (&cb_local_reg);
   wire issue_last = issue_reg & slot_end & cb_end;
   wire chunk_end = last_pipe_reg[ST_VSUM];
 

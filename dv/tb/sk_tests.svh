@@ -31,6 +31,7 @@ class sk_tests;
         if (!found) fault_tests(name, found);
         if (!found) retry_tests(name, found);
         if (!found) detect_tests(name, found);
+        if (!found) hang_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_campaign::dispatch(env, name, found);
         if (!found) sk_report::fail($sformatf("unknown test %s", name));
@@ -42,6 +43,7 @@ class sk_tests;
   `include "sk_tests_fault.svh"
   `include "sk_tests_retry.svh"
   `include "sk_tests_detect.svh"
+  `include "sk_tests_hang.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps
