@@ -117,6 +117,12 @@ stride_limits                          Pixel strides of 2^16 bytes and more: row
 vfill_ready_hold                       Transform ready held low for random stretches;
                                        every V fill command is held until taken and
                                        the output is exact (C from 65 to 200)
+flip_no_hang                           Swap tag flips in a checksum-column PE and a
+                                       data PE, once and in all three runs of a
+                                       pass, and a cb count of 0 and of 10 in the
+                                       input transform: OK and exact, or FAULT
+                                       with the array as suspect within the stop
+                                       bound, never a job without an end
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
@@ -309,62 +315,63 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) counted 2,000 flips
-in 305 jobs and 683,522 cycles. 99.65% of them were corrected, detected or
+in 300 jobs and 664,559 cycles. 99.90% of them were corrected, detected or
 harmless, against the target of 99%. Every detection was recovered by the
-retry, so no flip was detected and stopped. The run left 177 flips in passes
-rerun for another flip and 81 RAM flips whose word was not read again out of
-the count, and it saw one correction with no flipped word read, which was not
-traced further. The table gives the classes per site class.
+retry, so no flip was detected and stopped. The run left 205 flips in passes
+rerun for another flip and 70 RAM flips whose word was not read again out of
+the count, and every correction belonged to a flipped word. The table gives
+the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                156          0        109        0        47       0
-PE product                    101          0         72        0        29       0
-PE V, column 0                 88          0         61        0        27       0
-PE V, columns 1-8             117          0         84        0        33       0
-PE active weight               93          0         49        0        44       0
-PE shadow weight               75          0         57        0        18       0
-PE valid and swap              55          0         15        0        39       1
-Checksum column                93          0         75        0        18       0
-Skew and weight delay          62          0         36        0        26       0
-Deskew                         58          0         39        0        19       0
-Accumulate stage               80          0         49        0        31       0
-Array checks                   41          0         39        0         2       0
-Input transform               125          0         95        0        25       5
-Input sum check                56          0         41        0        15       0
-Weight transform              122          0         59        0        63       0
-Output transform              103          0         45        0        57       1
-Output checks                  82          0         14        0        68       0
-Activation RAM                123        123          0        0         0       0
-V RAM                          76         76          0        0         0       0
-Weight RAM                    101        101          0        0         0       0
-Accumulator RAM               102        102          0        0         0       0
-Staging RAM                    91         91          0        0         0       0
-Total                       2,000        493        939        0       561       7
+PE partial sum                166          0        116        0        50       0
+PE product                    102          0         67        0        35       0
+PE V, column 0                 90          0         63        0        27       0
+PE V, columns 1-8             115          0         81        0        34       0
+PE active weight               87          0         54        0        33       0
+PE shadow weight               85          0         63        0        22       0
+PE valid and swap              68          0         22        0        46       0
+Checksum column                72          0         46        0        26       0
+Skew and weight delay          65          0         42        0        23       0
+Deskew                         66          0         46        0        20       0
+Accumulate stage               81          0         52        0        29       0
+Array checks                   38          0         34        0         4       0
+Input transform               122          0         90        0        31       1
+Input sum check                46          0         34        0        12       0
+Weight transform              113          0         59        0        53       1
+Output transform               97          0         41        0        56       0
+Output checks                  85          0         21        0        64       0
+Activation RAM                114        114          0        0         0       0
+V RAM                          81         81          0        0         0       0
+Weight RAM                    104        104          0        0         0       0
+Accumulator RAM                95         95          0        0         0       0
+Staging RAM                   108        108          0        0         0       0
+Total                       2,000        502        931        0       565       2
 ==========================  =====  =========  =========  =======  ========  ======
 
-The seven misses are listed below with the layer and pass in which the flip
+The two misses are listed below with the layer and pass in which the flip
 fell.
 
-============================================  ===  =======  ===============  =====================================
-Register (under sk_tb_top.u_dut)              Bit  Cycle    Layer, pass      Effect
-============================================  ===  =======  ===============  =====================================
-u_xform.u_in.act_rd_addr_reg                  150  9,862    campaign_7, 3    12 output bytes wrong, no report
-u_xform.u_in.grid_rot_x_reg                   1    114,493  campaign_17, 0   3 output bytes wrong, no report
-u_xform.u_in.patch_x_reg                      9    237,657  campaign_86, 3   14 output bytes wrong, no report
-u_xform.u_in.tile_x_reg                       30   303,546  target, 23       170 output bytes wrong, no report
-u_cluster array 6, PE (6, 8), v_swap_reg      0    502,540  campaign_191, 0  No job end within 14,032 cycles
-u_xform.u_in.tile_x_reg                       82   563,560  campaign_216, 0  51 output bytes wrong, no report
-u_out.u_xform.tag_reg                         74   624,763  campaign_252, 5  2 output bytes wrong, no report
-============================================  ===  =======  ===============  =====================================
+============================  ===  =======  ===============  ============================================
+Register (under u_dut)        Bit  Cycle    Layer, pass      Effect
+============================  ===  =======  ===============  ============================================
+u_xform.u_wt.uc_reg           34   131,583  campaign_33, 4   Lane failure logged, 7 output bytes wrong
+u_xform.u_in.tile_cb_reg      3    532,004  campaign_211, 8  3 output bytes wrong, no report
+============================  ===  =======  ===============  ============================================
 
-The five input-transform misses are address and tile registers. They make the
-transform read the wrong pixels, and the sum check is taken from the same
-wrong patch, so it agrees (known issue addr_protection). The output-transform
-tag carries a result to the wrong staging place after the checks. The swap
-flag of a checksum-column PE left the job without an end and without a
-status, which breaks the no-hang invariant.
+The input-transform miss is a window register ahead of the read request
+(known issue xform_window_stages). The checksum weight flip was logged and
+still left wrong bytes, which has not been traced. Earlier runs also missed
+the output transform's tag_reg, which places a result after the checks.
+
+A job without an end is charged to the latest flip of the job, which need not
+be its cause, so the log lists every flip of the job. A run before the loop
+bounds of section 3.3 of the units specification charged such a hang to the
+swap tag of a checksum-column PE, a register with no reader. The cause was a
+flip 28 cycles earlier that set the input transform's cb count from 1 to 9,
+which the cb counter could never match, so the V fill never ended.
+``flip_no_hang`` keeps both flips as directed cases.
 
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
