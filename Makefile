@@ -35,7 +35,7 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap \
               deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
               rate_c256 rate_c512 rate_c2048 \
-              stride_limits vfill_ready_hold \
+              stride_limits vfill_ready_hold flip_no_hang \
               fault_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top formal clean

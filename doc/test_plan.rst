@@ -168,6 +168,12 @@ stride_limits                          Pixel strides of 2^16 bytes and more: row
 vfill_ready_hold                       Transform ready held low for random stretches;
                                        every V fill command is held until taken and
                                        the output is exact (C from 65 to 200)
+flip_no_hang                           Swap tag flips in a checksum-column PE and a
+                                       data PE, once and in all three runs of a
+                                       pass, and a cb count of 0 and of 10 in the
+                                       input transform: OK and exact, or FAULT
+                                       with the array as suspect within the stop
+                                       bound, never a job without an end
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
@@ -432,11 +438,13 @@ check (known issue xform_window_stages). The output-transform tag carries a
 result to the wrong staging place after the checks (known issue
 drain_addresses).
 
-An earlier run of the campaign, on the design before the parity on the input
-transform's read requests and the deep-layer changes, missed seven flips: five
-input-transform address and tile registers, the output-transform tag, and a
-flip of ``v_swap_reg`` in a checksum-column PE after which the job had not
-ended within the campaign's bound of 14,032 cycles.
+A job without an end is charged to the latest flip of the job, which need not
+be its cause, so the log lists every flip of the job. A run before the loop
+bounds of section 3.3 of the units specification charged such a hang to the
+swap tag of a checksum-column PE, a register with no reader. The cause was a
+flip 28 cycles earlier that set the input transform's cb count from 1 to 9,
+which the cb counter could never match, so the V fill never ended.
+``flip_no_hang`` keeps both flips as directed cases.
 
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
