@@ -78,7 +78,9 @@ measured.
 ## Known issues
 
 Every known issue, missing feature and missed target is listed, with its
-reason, in `dv/known_issues.txt`.
+reason, in `dv/known_issues.txt`. The sparse build and 1x1 layers are not
+built yet: a descriptor for a 1x1 layer ends with UNSUPPORTED, and one with
+the sparse weight format fails as invalid.
 
 ## Running
 
