@@ -60,8 +60,7 @@
     done = 0;
     while (fault.armed && env.sys.cycle - begun < limit) begin
       @(negedge env.sys.clk);
-      if (sk_tb_top.u_dut.u_xform.u_in.busy_reg === 1'b1 &&
-          sk_tb_top.u_dut.u_xform.u_in.issue_reg === 1'b1) begin
+      if (sk_tb_top.u_dut.u_xform.u_in.issue_reg === 1'b1) begin
         sk_tb_top.u_dut.u_xform.u_in.ncb_reg[bit_index] <=
             ~sk_tb_top.u_dut.u_xform.u_in.ncb_reg[bit_index];
         sk_report::note($sformatf(
