@@ -1,20 +1,20 @@
 # ---------------------------------------------------------------------------
 # m08.eqy : pass tag of a bus-error report, sequencer log and ring
 # ---------------------------------------------------------------------------
-# The walks, fills and issue are the same modules on both sides and stay
+# The walks, fills, issue and retry are the same modules on both sides and stay
 # black boxes. The held reports of the log are left unmatched, so they form
 # one sequential partition, which PDR proves from the reset state of the
 # held valid bits. The nets between the held pass tag and the log tile
 # registers are unmatched too, because they differ while the tile is masked.
 [gold]
-read_slang +incdir+gold/rtl gold/rtl/sk_seq_cfg.v gold/rtl/sk_seq_walk.v gold/rtl/sk_seq_zwalk.v gold/rtl/sk_seq_fill.v gold/rtl/sk_seq_pass.v gold/rtl/sk_seq_issue.v gold/rtl/sk_seq_log.v gold/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue
+read_slang +incdir+gold/rtl gold/rtl/sk_seq_cfg.v gold/rtl/sk_seq_walk.v gold/rtl/sk_seq_zwalk.v gold/rtl/sk_seq_fill.v gold/rtl/sk_seq_pass.v gold/rtl/sk_seq_issue.v gold/rtl/sk_seq_log.v gold/rtl/sk_seq_retry.v gold/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_retry
 prep -top sk_seq
 memory_map
 opt_clean
 setattr -set init 5'b00000 w:u_log.held_valid_reg
 
 [gate]
-read_slang +incdir+gate/rtl gate/rtl/sk_seq_cfg.v gate/rtl/sk_seq_walk.v gate/rtl/sk_seq_zwalk.v gate/rtl/sk_seq_fill.v gate/rtl/sk_seq_pass.v gate/rtl/sk_seq_issue.v gate/rtl/sk_seq_log.v gate/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue
+read_slang +incdir+gate/rtl gate/rtl/sk_seq_cfg.v gate/rtl/sk_seq_walk.v gate/rtl/sk_seq_zwalk.v gate/rtl/sk_seq_fill.v gate/rtl/sk_seq_pass.v gate/rtl/sk_seq_issue.v gate/rtl/sk_seq_log.v gate/rtl/sk_seq_retry.v gate/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_retry
 prep -top sk_seq
 memory_map
 opt_clean
