@@ -112,6 +112,8 @@ installs the Python packages, checks the tools and runs the test command:
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
 `rate_c2048` (650,000 cycles), takes about a minute on its own.
+`.ci/run` on a clean clone took 20 min 53 s on an 8-core machine, of which
+`make mutants-ci` took 7.1 min. This is above the ten minutes that CI aims at.
 
 ## Documents
 
