@@ -141,6 +141,69 @@ exactly once. The four words of one pixel's 32 consecutive channels (cb = 4m to
 cycle. Pixels outside the input tensor are never written to the banks. The
 transform produces them as zeros without a read.
 
+2.5 1x1 layers
+--------------
+
+A 1x1 layer (OP 2) runs the loop nest, passes, chunks, k-groups, pipeline and
+retry of a 3x3 layer. The tile, the transforms and the drain differ, as listed
+here.
+
+A 1x1 tile is 4x4 output pixels. Tile (ty, tx) holds pixels (4 ty + dy, 4 tx +
+dx) for dy and dx from 0 to 3, and array p = 4 dy + dx computes pixel (dy, dx).
+There are TY = ceil(H / 4) by TX = ceil(W / 4) tiles, with Ho = H and Wo = W.
+The patch of a tile is its own 16 input pixels, with no halo and no padding.
+The patch of a region of w x h tiles is 4 w x 4 h pixels with origin (iy0, ix0)
+= (4 ty0, 4 tx0), and its bank columns are w. The bank mapping of section 2.4
+is unchanged, so every tile window reads all 16 banks at one address. The
+region shape follows from CB by the same rule as for 3x3 layers:
+
+=========  ===============  ==============  =========  ============
+Shape      Tiles (w x h)    Pixels (w x h)  Bank cols  CB up to
+=========  ===============  ==============  =========  ============
+8X8        8 x 8            32 x 32         8          16
+8X4        8 x 4            32 x 16         8          32
+4X4        4 x 4            16 x 16         4          64
+4X2        4 x 2            16 x 8          4          128
+2X2        2 x 2            8 x 8           2          256
+=========  ===============  ==============  =========  ============
+
+The units treat a 1x1 layer as follows. ``cfg_conv1`` is high for OP 2.
+
+==============  ===============================================================
+Unit            1x1 operation
+==============  ===============================================================
+Activation      ``af_rows`` and ``af_cols`` reach 32. A patch refetch rewrites
+fill            the tile's 4 x 4 pixels at (4 ty, 4 tx), local origin (4 (ty -
+                ty0), 4 (tx - tx0))
+Weight fill     A (kb, cb) block is 64 bytes at WT_ADDR + (kb x CB + cb) x 64.
+                Row r (section 4.6) holds the 8 weights of input channel ci,
+                weight co in byte co of codeword 0. Codewords 1 to 8 hold zero
+                data
+Input           The window of a slot starts at local pixel (4 (ty - ty0), 4 (tx
+transform       - tx0)). V of array p is pixel (dy, dx), sign-extended to 11
+                bits with its parity, and zero outside the tensor. The sum
+                check compares the sum of the 16 V values of a channel with the
+                sum of the 16 decoded pixels (s = (1, 1, 1, 1)). Latencies are
+                those of section 4.9
+Weight          Column j of every array is weight co = j of the row,
+transform       sign-extended to 12 bits. The checksum weight of every array
+                is the sum of the 8 weights, formed from the row's codewords on
+                the independent path. SK_WX_LAT is unchanged
+Cluster         Unchanged. Lane j of accumulator word ``slot x 8 + kb_local``
+                of array p is pixel p of the slot's tile, channel 8 kb + j
+Drain           One (slot, kb) every 8 cycles. Y = M, with no A^T M A and no
+                divide. Staging word ``(slot x 8 + kb_local) x 4 + dy`` holds
+                pixels dx = 0 to 3 of tile row dy, channel j of pixel dx at
+                byte 8 dx + j, so a pass of 8 slots and 8 kbs fills all 256
+                words of a half. The output check compares the sum of the 8
+                channels entering post-processing with the checksum lane of
+                the same array, at full width. The lane and count checks and
+                the staging check are those of 3x3 layers
+Write-out       Pixel (4 ty + dy, 4 tx + dx) of a slot is written from staging
+                word ``(slot x 8 + kb_local) x 4 + dy``, bytes 8 dx to 8 dx + 7,
+                where it lies below Ho and Wo
+==============  ===============================================================
+
 3 Pass pipeline
 ===============
 
@@ -363,7 +426,8 @@ row bus ``wrow_u`` array p, column (output channel) j is at
 
 ``cfg_*`` are registered by the sequencer when it accepts a job and held until
 the next job. ``cfg_ho``, ``cfg_wo``, ``cfg_cb`` and ``cfg_bank_cols`` are
-derived (section 2). ``cfg_pad`` is 1 for OP 1.
+derived (section 2). ``cfg_pad`` is 1 for OP 1, and ``cfg_conv1`` is 1 for OP 2
+(section 2.5).
 
 4.3 Job (sk_regs and sk_seq)
 ----------------------------
