@@ -398,6 +398,100 @@ Offset  Width  Field
 
 The block reads the entries of channels 0 to K - 1.
 
+5.4 Sparse weights
+------------------
+
+In the sparse build a 3x3 layer with WFMT 1 takes its weights already in the
+Winograd domain. U[k][c][p] is the 12-bit signed weight of output channel k,
+input channel c and Winograd position p = 4 i + j, the value that the arrays
+multiply with V[c][p]. For a dense filter g it is (2G) g (2G)^T, whose entries
+lie within 1,152 (section 7.4), but every value from -2,048 to 2,047 is taken.
+The weights are stored in blocks of 8 x 8, one block per (kb, cb, p), and a
+block that is not stored is zero.
+
+The weights of each kb form one stream. The streams of kb = 0 to KB - 1 follow
+each other from WT_ADDR, and each is padded to a multiple of 32 bytes, so every
+stream starts on a bus beat. With B_kb the number of blocks stored for kb, the
+length of stream kb and its start are
+
+``L_kb = 32 x ceil((4 x CB + 96 x B_kb) / 32)``
+
+``S_kb = WT_ADDR + L_0 + ... + L_(kb - 1)``
+
+A stream begins with a table of CB entries of 4 bytes, entry cb at S_kb +
+4 x cb. The fields of an entry are listed below. Bit p of either bitmap
+belongs to position p.
+
+======  =====  ================================================================
+Offset  Width  Field
+======  =====  ================================================================
+0       2      OCC, little endian. Bit p set: the block of (kb, cb, p) is stored
+2       2      GUEST, little endian. Bit p set: the block of (kb, cb, p) is
+               computed by array (p + 1) mod 16 instead of array p
+======  =====  ================================================================
+
+The blocks follow the table at S_kb + 4 x CB, 96 bytes each and without gaps,
+in order of cb ascending and, within one cb, of p ascending. Only positions
+whose OCC bit is set have a block. The padding bytes after the last block are
+ignored.
+
+A block holds 8 rows of 12 bytes. Row ci, at offset 12 x ci, belongs to input
+channel c = 8 x cb + ci. Read as a 96-bit little-endian number, the row holds
+U[8 x kb + co][c][p] in two's complement at bits 12 x co to 12 x co + 11, for
+co from 0 to 7. Weights of channels c >= C or k >= K are ignored.
+
+A block of position p is computed by array p when its GUEST bit is clear and
+by array (p + 1) mod 16 when it is set. The marks change only the time of a
+pass, never its result. Each array computes its blocks for the 4 tiles of a
+sub-block in 4 cycles per block, and the arrays meet at the end of every chunk
+(Unit Specification, section 2.1), so the array with the most blocks in a chunk
+sets the time of that chunk. Software balances the marks of each chunk by the
+ring prefix sum. With n_r the blocks of position r in the chunk, S their sum and
+t_r = floor((r + 1) x S / 16) - floor(r x S / 16), array r + 1 takes
+x_(r+1) = x_r + n_r - t_r blocks of position r, where x_16 = x_0 and x_0 is the
+smallest value that keeps every x_r non-negative. Every array then computes
+floor(S / 16) or ceil(S / 16) blocks. This needs x_(r+1) <= n_r for every r,
+which fails when the blocks crowd into a few neighbouring positions (at the
+extreme, blocks of one position can go only to two arrays).
+
+The block holds the blocks of one k-group (Unit Specification, section 2.1) at
+a time, at most 64 per array: a weight bank of 256 two-row words and a block
+list of 64 entries. Array r counts the blocks of position r without a GUEST bit
+and those of position (r - 1) mod 16 with one, over every kb and cb of the
+k-group. Every dense weight set with C up to 512 fits without guests, because
+each position then holds at most n_kb x CB <= 64 blocks of a k-group. A layer
+with C above 512 fits only when it is sparse enough.
+
+The decoder checks the streams of a k-group as it loads them, before any pass
+of that k-group runs. A stream that breaks one of the rules below stops the job
+as in section 6.4. The status is 0x07, BAD_WEIGHTS, which adds to the codes of
+section 6.2. No output of the failing k-group or of a later one is written, and
+outputs of earlier k-groups are either written correctly or not at all. The
+error is not logged and ERR_ADDR does not change.
+
+The format errors are listed below.
+
+=====  ======================================================================  ======
+Error  Condition                                                               Status
+=====  ======================================================================  ======
+1      A GUEST bit is set where the OCC bit is clear                           0x07
+2      One array has more than 64 blocks in one k-group                        0x07
+3      A stream ends past the top of the address space (S_kb + L_kb > 2^40)    0x07
+=====  ======================================================================  ======
+
+The result of a sparse layer is the Winograd convolution of section 7.1 with U
+taken from the stream. For every tile, k and p the accumulation M[p] is the sum
+over all c of U[k][c][p] x V[c][p], modulo 2^32 as a signed value, whichever
+array computes each block. Then Y = A^T M A, acc = (Y + 2) >>> 2 and section 7.2
+gives the output. When every U is (2G) g (2G)^T of a dense filter, acc equals
+the direct convolution of section 7.1 bit for bit. For other weights acc can
+exceed 32 bits, and step 1 of section 7.2 saturates it.
+
+In the sparse build 1x1 layers take dense int8 weights (section 5.2) with WFMT
+0. The dense build rejects WFMT 1 with BAD_FORMAT (descriptor check 2). The
+sparse build is not built in this version, and section 8 gives the limits of
+this version.
+
 6 Job results
 =============
 

@@ -35,7 +35,49 @@ test_model.py, ConvInteger             int32 accumulations against onnxruntime o
                                        largest accumulation of either sign
 test_model.py, Winograd                Winograd accumulations equal direct ones
 test_model.py, requantization          7.2 against Python integers, extremes included
+test_model.py, sparse format           The byte layout of one block by example.
+                                       Random layers with 60% zero blocks (C up to
+                                       600, several k-groups and chunks), with
+                                       balanced and with random guest marks: the
+                                       stream equals an independent packer byte for
+                                       byte, has the length of 5.4, and reads back
+                                       exactly through the model and through an
+                                       independent reader
+test_model.py, sparse format errors    A guest mark on an empty position, 65 blocks
+                                       for one array (in the first and in a later
+                                       k-group, and dense weights with C = 520), a
+                                       stream that ends 32 bytes past 2^40 while one
+                                       that ends at 2^40 is read, short streams and
+                                       weights outside 12 bits. Each gives its own
+                                       code, and the independent reader agrees
+test_model.py, guest balancing         Over 400 sets of block counts per position,
+                                       among them all-zero and all-full positions and
+                                       one position holding every block. The split
+                                       equals an independent ring prefix sum wherever
+                                       that is valid. Every array gets the floor or
+                                       ceiling of the mean wherever a max-flow shows
+                                       it possible, and otherwise the largest count
+                                       meets the bound of the fullest arc of
+                                       positions and the smallest is the largest the
+                                       max-flow allows. Eight target-layer masks of
+                                       410 blocks give 25 or 26 blocks per array and
+                                       104-cycle passes. Per-chunk counts and pass
+                                       cycles for layers with several chunks
+test_model.py, sparse layer            Every 3x3 case in ``dv/tests/cases``,
+                                       transformed and stored with every block, with
+                                       no, balanced and random guest marks: output
+                                       and accumulations equal the dense model and
+                                       direct convolution, or the overflow code where
+                                       an array would hold more than 64 blocks (C
+                                       above 512, some random marks). Small random
+                                       sparse layers with weights over all 12 bits
+                                       against an independent NumPy reader, Winograd
+                                       convolution and requantization
 =====================================  ===============================================
+
+The sparse tests check the model and the format of the interface
+specification, section 5.4. The sparse build itself is not built, so no
+top-level test runs a sparse stream yet.
 
 2.2 Unit testbenches
 --------------------

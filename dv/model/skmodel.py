@@ -17,6 +17,16 @@ OP_3X3_PAD0 = 0
 OP_3X3_PAD1 = 1
 OP_1X1 = 2
 
+BAD_WEIGHT = 2
+BAD_SIZE = 4
+GUEST_EMPTY = 5
+BANK_OVERFLOW = 6
+PAST_END = 7
+
+ARRAYS = 16
+BANK_BLOCKS = 64
+BLOCK_BYTES = 96
+
 PARAM_DTYPE = np.dtype(
     [("bias", "<i4"), ("mult", "<i4"), ("shift", "u1"), ("ignored", "u1", 7)]
 )
@@ -72,6 +82,37 @@ def library():
         ctypes.c_int,
     ]
     lib.sk_model_requant.restype = ctypes.c_int8
+    lib.sk_model_transform_weights.argtypes = [layer_ptr, pointer, pointer]
+    for name in ("sk_model_kgroup_kbs", "sk_model_kgroups", "sk_model_chunks"):
+        getattr(lib, name).argtypes = [layer_ptr]
+    lib.sk_model_chunk_first.argtypes = [layer_ptr, ctypes.c_int]
+    lib.sk_model_sparse_bytes.argtypes = [layer_ptr, pointer]
+    lib.sk_model_sparse_bytes.restype = ctypes.c_long
+    lib.sk_model_sparse_pack.argtypes = [layer_ptr, pointer, pointer, pointer, pointer, ctypes.c_long]
+    lib.sk_model_sparse_parse.argtypes = [
+        layer_ptr,
+        ctypes.c_uint64,
+        pointer,
+        ctypes.c_long,
+        pointer,
+        pointer,
+        pointer,
+    ]
+    lib.sk_model_sparse_balance.argtypes = [pointer, pointer]
+    lib.sk_model_sparse_mark.argtypes = [layer_ptr, pointer, pointer]
+    lib.sk_model_sparse_array_blocks.argtypes = [layer_ptr, pointer, pointer, pointer]
+    lib.sk_model_sparse_pass_cycles.argtypes = [layer_ptr, pointer, pointer, ctypes.c_int]
+    lib.sk_model_sparse_pass_cycles.restype = ctypes.c_long
+    lib.sk_model_sparse_layer.argtypes = [
+        layer_ptr,
+        pointer,
+        ctypes.c_uint64,
+        pointer,
+        ctypes.c_long,
+        pointer,
+        pointer,
+        pointer,
+    ]
     return lib
 
 
@@ -191,3 +232,146 @@ def postproc(op, relu, h, w, acc, par):
 
 def requant(acc, bias, mult, shift, relu):
     return int(library().sk_model_requant(acc, bias, mult, shift, int(relu)))
+
+
+# ---------------------------------------------------------------------------
+# Sparse weights
+# ---------------------------------------------------------------------------
+def _weight_layer(c, k):
+    return Layer(OP_3X3_PAD1, 0, 1, 1, c, k)
+
+
+def _bitmaps(bitmap, c, k):
+    bitmap = np.ascontiguousarray(bitmap, dtype=np.uint16)
+    if bitmap.shape != (-(-k // 8), -(-c // 8)):
+        raise ValueError(f"bitmaps of shape {bitmap.shape} do not match C = {c}, K = {k}")
+    return bitmap
+
+
+def _transformed(u):
+    u = np.ascontiguousarray(u, dtype=np.int16)
+    if u.ndim != 4 or u.shape[2:] != (4, 4):
+        raise ValueError(f"transformed weights of shape {u.shape} are not [k][c][4][4]")
+    return u
+
+
+def kgroup_kbs(c):
+    return library().sk_model_kgroup_kbs(ctypes.byref(_weight_layer(c, 1)))
+
+
+def kgroups(c, k):
+    return library().sk_model_kgroups(ctypes.byref(_weight_layer(c, k)))
+
+
+def chunk_bounds(c):
+    """First cb of every chunk of a pass, and CB at the end."""
+    layer = ctypes.byref(_weight_layer(c, 1))
+    count = library().sk_model_chunks(layer)
+    return [library().sk_model_chunk_first(layer, chunk) for chunk in range(count + 1)]
+
+
+def transform_weights(c, k, wt):
+    """Dense 3x3 weights in the DRAM format to u[k][c][4][4], by the C model."""
+    wt = np.ascontiguousarray(wt, dtype=np.int8)
+    u = np.zeros((k, c, 4, 4), dtype=np.int16)
+    _call("sk_model_transform_weights", _weight_layer(c, k), wt, u)
+    return u
+
+
+def sparse_bytes(c, k, occ):
+    occ = _bitmaps(occ, c, k)
+    return library().sk_model_sparse_bytes(ctypes.byref(_weight_layer(c, k)), _address(occ))
+
+
+def pack_sparse(u, occ, guest):
+    """Sparse stream of the blocks marked in occ, with guest marks as given."""
+    u = _transformed(u)
+    k, c = u.shape[:2]
+    occ, guest = _bitmaps(occ, c, k), _bitmaps(guest, c, k)
+    stream = np.zeros(sparse_bytes(c, k, occ), dtype=np.uint8)
+    code = library().sk_model_sparse_pack(
+        ctypes.byref(_weight_layer(c, k)),
+        _address(u),
+        _address(occ),
+        _address(guest),
+        _address(stream),
+        stream.size,
+    )
+    if code != 0:
+        raise ModelError("sk_model_sparse_pack", code)
+    return stream
+
+
+def parse_sparse(c, k, stream, wt_addr=0):
+    """Read a stream back as u[k][c][4][4], occ and guest; format errors raise ModelError."""
+    stream = np.ascontiguousarray(stream, dtype=np.uint8)
+    u = np.zeros((k, c, 4, 4), dtype=np.int16)
+    occ = np.zeros((-(-k // 8), -(-c // 8)), dtype=np.uint16)
+    guest = np.zeros_like(occ)
+    code = library().sk_model_sparse_parse(
+        ctypes.byref(_weight_layer(c, k)),
+        wt_addr,
+        _address(stream),
+        stream.size,
+        _address(u),
+        _address(occ),
+        _address(guest),
+    )
+    if code != 0:
+        raise ModelError("sk_model_sparse_parse", code)
+    return u, occ, guest
+
+
+def balance(blocks):
+    """Guest counts x[r], the blocks of position r - 1 that array r takes."""
+    n = np.ascontiguousarray(blocks, dtype=np.intc)
+    x = np.zeros(ARRAYS, dtype=np.intc)
+    code = library().sk_model_sparse_balance(_address(n), _address(x))
+    if code != 0:
+        raise ModelError("sk_model_sparse_balance", code)
+    return x.astype(np.int64)
+
+
+def mark_guests(c, k, occ):
+    occ = _bitmaps(occ, c, k)
+    guest = np.zeros_like(occ)
+    _call("sk_model_sparse_mark", _weight_layer(c, k), occ, guest)
+    return guest
+
+
+def array_blocks(c, k, occ, guest):
+    """Blocks computed by each array, shape [k-group][chunk][array]."""
+    occ, guest = _bitmaps(occ, c, k), _bitmaps(guest, c, k)
+    counts = np.zeros((kgroups(c, k), len(chunk_bounds(c)) - 1, ARRAYS), dtype=np.intc)
+    _call("sk_model_sparse_array_blocks", _weight_layer(c, k), occ, guest, counts)
+    return counts.astype(np.int64)
+
+
+def pass_cycles(c, k, occ, guest, group):
+    occ, guest = _bitmaps(occ, c, k), _bitmaps(guest, c, k)
+    layer = ctypes.byref(_weight_layer(c, k))
+    return library().sk_model_sparse_pass_cycles(layer, _address(occ), _address(guest), group)
+
+
+def sparse_layer(op, relu, x, stream, par, wt_addr=0):
+    """Run one 3x3 layer from a sparse stream. Returns the output and the wide accumulations."""
+    x = np.ascontiguousarray(x, dtype=np.int8)
+    stream = np.ascontiguousarray(stream, dtype=np.uint8)
+    par = np.ascontiguousarray(par, dtype=np.uint8)
+    k = par.size // 16
+    shape = out_shape(op, *x.shape[:2], k)
+    out = np.zeros(shape, dtype=np.int8)
+    acc = np.zeros(shape, dtype=np.int64)
+    code = library().sk_model_sparse_layer(
+        ctypes.byref(_layer(op, relu, x, k)),
+        _address(x),
+        wt_addr,
+        _address(stream),
+        stream.size,
+        _address(par),
+        _address(out),
+        _address(acc),
+    )
+    if code != 0:
+        raise ModelError("sk_model_sparse_layer", code)
+    return out, acc

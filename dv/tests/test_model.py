@@ -311,3 +311,529 @@ def test_requant_parameter_table():
         expected = requant_all(wide, bias, mult, shift, relu)
         out = skmodel.postproc(skmodel.OP_1X1, relu, 3, 4, wide, par)
         np.testing.assert_array_equal(out, expected)
+
+
+# ---------------------------------------------------------------------------
+# Sparse weights: independent implementation of the stream format
+# ---------------------------------------------------------------------------
+ADDRESS_TOP = 1 << 40
+
+
+def kgroup_kbs(cb):
+    return max(1, min(8, 64 // cb))
+
+
+def block_mask(occ, k, c):
+    """Occupancy of every (k, c, p) weight, from the per-(kb, cb) bitmaps."""
+    bits = (occ[:, :, None].astype(np.int64) >> np.arange(16)) & 1
+    full = np.repeat(np.repeat(bits, 8, axis=0), 8, axis=1)
+    return full[:k, :c].reshape(k, c, 4, 4).astype(bool)
+
+
+def random_occupancy(rng, kb, cb, nonzero):
+    """Exactly round(nonzero x blocks) blocks stored, at random places."""
+    count = kb * cb * 16
+    chosen = rng.permutation(count) < round(nonzero * count)
+    bits = chosen.reshape(kb, cb, 16).astype(np.int64) << np.arange(16)
+    return bits.sum(axis=2).astype(np.uint16)
+
+
+def array_loads(n, x):
+    return np.asarray(n) - np.roll(x, -1) + np.asarray(x)
+
+
+def reference_counts(c, k, occ, guest):
+    """Blocks per array for each k-group, over all its cbs."""
+    cb = -(-c // 8)
+    kbs = kgroup_kbs(cb)
+    counts = []
+    for kb0 in range(0, occ.shape[0], kbs):
+        loads = np.zeros(16, dtype=np.int64)
+        for entry_occ, entry_guest in zip(occ[kb0 : kb0 + kbs].flat, guest[kb0 : kb0 + kbs].flat):
+            for p in range(16):
+                if int(entry_occ) >> p & 1:
+                    loads[(p + (int(entry_guest) >> p & 1)) % 16] += 1
+        counts.append(loads)
+    return np.array(counts)
+
+
+def pack_reference(u, occ, guest):
+    k, c = u.shape[:2]
+    stream = bytearray()
+    for kb in range(occ.shape[0]):
+        kb_stream = bytearray()
+        for cb in range(occ.shape[1]):
+            kb_stream += int(occ[kb, cb]).to_bytes(2, "little")
+            kb_stream += int(guest[kb, cb]).to_bytes(2, "little")
+        for cb in range(occ.shape[1]):
+            for p in range(16):
+                if not int(occ[kb, cb]) >> p & 1:
+                    continue
+                for ci in range(8):
+                    row = 0
+                    for co in range(8):
+                        kk, cc = 8 * kb + co, 8 * cb + ci
+                        value = int(u[kk, cc, p // 4, p % 4]) if kk < k and cc < c else 0
+                        row |= (value & 0xFFF) << (12 * co)
+                    kb_stream += row.to_bytes(12, "little")
+        kb_stream += bytes(-len(kb_stream) % 32)
+        stream += kb_stream
+    return np.frombuffer(bytes(stream), dtype=np.uint8)
+
+
+class FormatError(Exception):
+    pass
+
+
+def parse_reference(c, k, stream, wt_addr=0):
+    """Read a stream by the interface specification, section 5.4."""
+    cb_count, kb_count = -(-c // 8), -(-k // 8)
+    data = bytes(stream)
+    u = np.zeros((k, c, 4, 4), dtype=np.int64)
+    occ = np.zeros((kb_count, cb_count), dtype=np.uint16)
+    guest = np.zeros_like(occ)
+    start = 0
+    for kb in range(kb_count):
+        table = data[start : start + 4 * cb_count]
+        for cb in range(cb_count):
+            occ[kb, cb] = int.from_bytes(table[4 * cb : 4 * cb + 2], "little")
+            guest[kb, cb] = int.from_bytes(table[4 * cb + 2 : 4 * cb + 4], "little")
+            if int(guest[kb, cb]) & ~int(occ[kb, cb]):
+                raise FormatError("guest_empty")
+        blocks = sum(bin(int(bits)).count("1") for bits in occ[kb])
+        length = -(-(4 * cb_count + 96 * blocks) // 32) * 32
+        if wt_addr + start + length > ADDRESS_TOP:
+            raise FormatError("past_end")
+        position = start + 4 * cb_count
+        for cb in range(cb_count):
+            for p in range(16):
+                if not int(occ[kb, cb]) >> p & 1:
+                    continue
+                for ci in range(8):
+                    row = int.from_bytes(data[position + 12 * ci : position + 12 * ci + 12], "little")
+                    for co in range(8):
+                        field = row >> (12 * co) & 0xFFF
+                        kk, cc = 8 * kb + co, 8 * cb + ci
+                        if kk < k and cc < c:
+                            u[kk, cc, p // 4, p % 4] = field - 4096 if field >= 2048 else field
+                position += 96
+        start += length
+        if (kb + 1) % kgroup_kbs(cb_count) == 0 or kb + 1 == kb_count:
+            group = kb // kgroup_kbs(cb_count)
+            if reference_counts(c, k, occ, guest)[group].max() > 64:
+                raise FormatError("overflow")
+    return u, occ, guest
+
+
+FORMAT_CODES = {
+    "guest_empty": skmodel.GUEST_EMPTY,
+    "overflow": skmodel.BANK_OVERFLOW,
+    "past_end": skmodel.PAST_END,
+}
+
+
+def ring_prefix_sum(n):
+    """The architecture's split, or None where it hands on more than a position holds."""
+    total = sum(n)
+    due = [(r + 1) * total // 16 - r * total // 16 for r in range(16)]
+    walk = list(itertools.accumulate((n[r] - due[r] for r in range(15)), initial=0))
+    base = -min(walk)
+    x = [base + value for value in walk]
+    if any(x[(r + 1) % 16] > n[r] for r in range(16)):
+        return None
+    return np.array(x)
+
+
+def max_flow(capacity, source, sink):
+    """Edmonds-Karp on a dense capacity matrix."""
+    size = len(capacity)
+    residual = [row[:] for row in capacity]
+    total = 0
+    while True:
+        parent = [-1] * size
+        parent[source] = source
+        queue = [source]
+        for node in queue:
+            for other in range(size):
+                if parent[other] < 0 and residual[node][other] > 0:
+                    parent[other] = node
+                    queue.append(other)
+        if parent[sink] < 0:
+            return total
+        flow, node = float("inf"), sink
+        while node != source:
+            flow = min(flow, residual[parent[node]][node])
+            node = parent[node]
+        node = sink
+        while node != source:
+            residual[parent[node]][node] -= flow
+            residual[node][parent[node]] += flow
+            node = parent[node]
+        total += flow
+
+
+def split_feasible(n, low, high):
+    """Can every array get low to high blocks? Lower bounds moved to a super source and sink."""
+    # Nodes: 0 source, 1 sink, 2 + r position r, 18 + r array r, 34 and 35 super source and sink
+    capacity = [[0] * 36 for _ in range(36)]
+    excess = [0] * 36
+    for r in range(16):
+        excess[0] -= n[r]
+        excess[2 + r] += n[r]
+        capacity[2 + r][18 + r] = n[r]
+        capacity[2 + r][18 + (r + 1) % 16] = n[r]
+        capacity[18 + r][1] = high - low
+        excess[18 + r] -= low
+        excess[1] += low
+    capacity[1][0] = sum(n)
+    for node in range(34):
+        if excess[node] > 0:
+            capacity[34][node] = excess[node]
+        else:
+            capacity[node][35] = -excess[node]
+    return max_flow(capacity, 34, 35) == sum(value for value in excess if value > 0)
+
+
+def hall_bound(n):
+    """Smallest possible largest load: position arc a..b feeds only arrays a..b+1."""
+    bound = -(-sum(n) // 16)
+    for start in range(16):
+        for length in range(1, 16):
+            held = sum(n[(start + i) % 16] for i in range(length))
+            bound = max(bound, -(-held // (length + 1)))
+    return bound
+
+
+# ---------------------------------------------------------------------------
+# Sparse weights: format
+# ---------------------------------------------------------------------------
+def test_sparse_layout_example():
+    # One block at position 5 of (kb 0, cb 0): U[0][0][5] = 0x123 and
+    # U[1][0][5] = -2 share bytes 4 to 6
+    u = np.zeros((2, 1, 4, 4), dtype=np.int16)
+    u[0, 0, 1, 1] = 0x123
+    u[1, 0, 1, 1] = -2
+    occ = np.array([[1 << 5]], dtype=np.uint16)
+    guest = np.array([[1 << 5]], dtype=np.uint16)
+    stream = skmodel.pack_sparse(u, occ, guest)
+    assert stream.size == 128
+    assert list(stream[:7]) == [0x20, 0x00, 0x20, 0x00, 0x23, 0xE1, 0xFF]
+    assert not stream[7:].any()
+
+
+SPARSE_SHAPES = [(64, 64), (13, 11), (100, 40), (300, 20), (600, 9), (8, 130)]
+
+
+@pytest.mark.parametrize("seed", range(3))
+@pytest.mark.parametrize("c, k", SPARSE_SHAPES)
+def test_sparse_round_trip(c, k, seed):
+    rng = np.random.default_rng(1000 * seed + c + k)
+    cb, kb = -(-c // 8), -(-k // 8)
+    u = rng.integers(-2048, 2048, size=(k, c, 4, 4), dtype=np.int16)
+    u[0, 0] = -2048
+    u[-1, -1] = 2047
+    occ = random_occupancy(rng, kb, cb, 0.4)
+
+    # Balanced marks, then random marks that stay within the banks
+    marks = [skmodel.mark_guests(c, k, occ)]
+    random_marks = occ & rng.integers(0, 1 << 16, size=occ.shape, dtype=np.uint16)
+    if reference_counts(c, k, occ, random_marks).max() <= 64:
+        marks.append(random_marks)
+
+    expected_u = np.where(block_mask(occ, k, c), u, 0)
+    for guest in marks:
+        stream = skmodel.pack_sparse(u, occ, guest)
+        blocks = np.unpackbits(occ.view(np.uint8), axis=None).reshape(kb, -1).sum(axis=1)
+        assert stream.size == sum(-(-(4 * cb + 96 * int(count)) // 32) * 32 for count in blocks)
+        assert stream.size == skmodel.sparse_bytes(c, k, occ)
+        np.testing.assert_array_equal(stream, pack_reference(u, occ, guest))
+
+        parsed, parsed_occ, parsed_guest = skmodel.parse_sparse(c, k, stream)
+        np.testing.assert_array_equal(parsed, expected_u)
+        np.testing.assert_array_equal(parsed_occ, occ)
+        np.testing.assert_array_equal(parsed_guest, guest)
+
+        reference = parse_reference(c, k, stream)
+        np.testing.assert_array_equal(reference[0], expected_u)
+        np.testing.assert_array_equal(reference[1], occ)
+        np.testing.assert_array_equal(reference[2], guest)
+
+    # About 60% of the blocks are zero
+    assert abs(np.mean(block_mask(occ, kb * 8, cb * 8)) - 0.4) < 0.01
+
+
+def sparse_stream_fails(c, k, stream, name, wt_addr=0):
+    with pytest.raises(FormatError, match=name):
+        parse_reference(c, k, stream, wt_addr)
+    with pytest.raises(skmodel.ModelError) as error:
+        skmodel.parse_sparse(c, k, stream, wt_addr)
+    assert error.value.code == FORMAT_CODES[name]
+
+
+def test_sparse_guest_on_empty_position():
+    rng = np.random.default_rng(31)
+    c, k = 20, 12
+    u = rng.integers(-2048, 2048, size=(k, c, 4, 4), dtype=np.int16)
+    occ = random_occupancy(rng, 2, 3, 0.5)
+    guest = skmodel.mark_guests(c, k, occ)
+    skmodel.parse_sparse(c, k, skmodel.pack_sparse(u, occ, guest))
+
+    # One mark on an empty position of the last entry
+    bad = guest.copy()
+    empty = int(np.flatnonzero([not int(occ[1, 2]) >> p & 1 for p in range(16)])[0])
+    bad[1, 2] |= 1 << empty
+    stream = skmodel.pack_sparse(u, occ, bad)
+    sparse_stream_fails(c, k, stream, "guest_empty")
+
+    x = rng.integers(-128, 128, size=(5, 6, c), dtype=np.int8)
+    par = skmodel.pack_params(np.zeros(k), np.ones(k), np.zeros(k))
+    with pytest.raises(skmodel.ModelError) as error:
+        skmodel.sparse_layer(skmodel.OP_3X3_PAD1, 0, x, stream, par)
+    assert error.value.code == skmodel.GUEST_EMPTY
+
+
+def test_sparse_bank_overflow():
+    # C = 64 and K = 72: the first k-group of 8 kbs fills every bank exactly
+    c, k = 64, 72
+    u = np.ones((k, c, 4, 4), dtype=np.int16)
+    occ = np.full((9, 8), 0xFFFF, dtype=np.uint16)
+    guest = np.zeros_like(occ)
+    skmodel.parse_sparse(c, k, skmodel.pack_sparse(u, occ, guest))
+    assert skmodel.array_blocks(c, k, occ, guest)[0].max() == 64
+
+    # One guest makes 65 blocks for array 4
+    guest[3, 5] = 1 << 3
+    sparse_stream_fails(c, k, skmodel.pack_sparse(u, occ, guest), "overflow")
+
+    # One home block fewer for array 4 fits again
+    occ[3, 6] &= ~np.uint16(1 << 4)
+    skmodel.parse_sparse(c, k, skmodel.pack_sparse(u, occ, guest))
+    assert skmodel.array_blocks(c, k, occ, guest)[0, 0, 3:5].tolist() == [63, 64]
+
+    # Overflow in the second k-group alone (kb 8, one kb)
+    occ = np.full((9, 8), 0xFFFF, dtype=np.uint16)
+    guest = np.zeros_like(occ)
+    guest[8] = 0xFFFF
+    skmodel.parse_sparse(c, k, skmodel.pack_sparse(u, occ, guest))
+    assert skmodel.array_blocks(c, k, occ, guest)[1, 0].max() == 8
+
+    # Dense weights with C above 512 do not fit
+    c, k = 520, 8
+    u = np.zeros((k, c, 4, 4), dtype=np.int16)
+    occ = np.full((1, 65), 0xFFFF, dtype=np.uint16)
+    sparse_stream_fails(c, k, skmodel.pack_sparse(u, occ, np.zeros_like(occ)), "overflow")
+    occ[0, 64] = 0
+    skmodel.parse_sparse(c, k, skmodel.pack_sparse(u, occ, np.zeros_like(occ)))
+
+
+def test_sparse_past_end():
+    rng = np.random.default_rng(47)
+    c, k = 24, 20
+    u = rng.integers(-2048, 2048, size=(k, c, 4, 4), dtype=np.int16)
+    occ = random_occupancy(rng, 3, 3, 0.4)
+    stream = skmodel.pack_sparse(u, occ, skmodel.mark_guests(c, k, occ))
+
+    # The last stream may end exactly at 2^40
+    top = ADDRESS_TOP - stream.size
+    skmodel.parse_sparse(c, k, stream, top)
+    parse_reference(c, k, stream, top)
+    sparse_stream_fails(c, k, stream, "past_end", top + 32)
+    sparse_stream_fails(c, k, stream, "past_end", ADDRESS_TOP - 32)
+
+
+def test_sparse_short_stream():
+    c, k = 16, 8
+    occ = np.full((1, 2), 0x00FF, dtype=np.uint16)
+    stream = skmodel.pack_sparse(np.zeros((k, c, 4, 4)), occ, np.zeros_like(occ))
+    for size in (0, 7, stream.size - 32):
+        with pytest.raises(skmodel.ModelError) as error:
+            skmodel.parse_sparse(c, k, stream[:size])
+        assert error.value.code == skmodel.BAD_SIZE
+
+
+def test_sparse_wide_weights_rejected():
+    u = np.zeros((8, 8, 4, 4), dtype=np.int16)
+    u[7, 7, 3, 3] = -2049
+    occ = np.zeros((1, 1), dtype=np.uint16)
+    with pytest.raises(skmodel.ModelError) as error:
+        skmodel.pack_sparse(u, occ, occ)
+    assert error.value.code == skmodel.BAD_WEIGHT
+
+
+# ---------------------------------------------------------------------------
+# Sparse weights: guest balancing
+# ---------------------------------------------------------------------------
+def check_split(n, x):
+    n, x = np.asarray(n), np.asarray(x)
+    loads = array_loads(n, x)
+    assert (x >= 0).all() and (np.roll(x, -1) <= n).all()
+    assert loads.sum() == n.sum()
+    assert loads.max() == hall_bound(list(n))
+    return loads
+
+
+def balance_cases():
+    rng = np.random.default_rng(64)
+    cases = [list(rng.binomial(64, 0.4, 16)) for _ in range(200)]
+    cases += [list(rng.integers(0, 65, 16)) for _ in range(100)]
+    for _ in range(100):
+        n = rng.binomial(64, rng.uniform(0.1, 0.9), 16)
+        n[rng.random(16) < 0.2] = 0
+        n[rng.random(16) < 0.2] = 64
+        cases.append(list(n))
+    cases += [[0] * 16, [64] * 16, [1] + [0] * 15, [0] * 15 + [7]]
+    cases += [[64 if r == p else 0 for r in range(16)] for p in (0, 9, 15)]
+    cases += [[64] * 8 + [0] * 8, [64, 0] * 8, [0, 0, 64] + [10] * 13]
+    return cases
+
+
+def test_balance_within_one():
+    ring_used = within = 0
+    for n in balance_cases():
+        x = skmodel.balance(n)
+        loads = check_split(n, x)
+        ring = ring_prefix_sum(n)
+        if ring is not None:
+            ring_used += 1
+            np.testing.assert_array_equal(x, ring)
+
+        # Within one wherever a flow says it can be done, else the fullest
+        # smallest load under the smallest largest one
+        mean = sum(n) // 16
+        if split_feasible(n, mean, -(-sum(n) // 16)):
+            within += 1
+            assert set(loads) <= {mean, -(-sum(n) // 16)}, n
+        else:
+            assert ring is None
+            assert split_feasible(n, loads.min(), loads.max())
+            assert not split_feasible(n, loads.min() + 1, loads.max())
+    assert ring_used >= 200 and within >= 200
+
+
+def test_balance_one_position():
+    # All blocks of position p can go only to arrays p and p + 1
+    for p in (0, 6, 15):
+        n = [0] * 16
+        n[p] = 63
+        loads = check_split(n, skmodel.balance(n))
+        assert loads[p] == 32 and loads[(p + 1) % 16] == 31 and loads.sum() == 63
+
+
+def test_balance_random_masks_target():
+    # The sparse target layer: 64 blocks per position, 410 stored at random
+    c, k = 64, 64
+    for seed in range(8):
+        rng = np.random.default_rng(500 + seed)
+        chosen = rng.permutation(8 * 8 * 16) < 410
+        bits = chosen.reshape(8, 8, 16).astype(np.int64) << np.arange(16)
+        occ = bits.sum(axis=2).astype(np.uint16)
+        guest = skmodel.mark_guests(c, k, occ)
+        counts = skmodel.array_blocks(c, k, occ, guest)
+        assert counts.shape == (1, 1, 16)
+        assert sorted(set(counts.reshape(-1))) == [25, 26]
+        np.testing.assert_array_equal(counts[0], reference_counts(c, k, occ, guest)[:1])
+        assert skmodel.pass_cycles(c, k, occ, guest, 0) == 104
+        assert (guest & ~occ).max() == 0
+
+        # Without guests the fullest position sets the pass
+        plain = np.zeros_like(occ)
+        assert skmodel.pass_cycles(c, k, occ, plain, 0) == 4 * skmodel.array_blocks(c, k, occ, plain).max()
+        assert skmodel.pass_cycles(c, k, occ, plain, 0) > 104
+
+
+@pytest.mark.parametrize("c, k", [(100, 40), (300, 20), (13, 30)])
+def test_balance_every_chunk(c, k):
+    rng = np.random.default_rng(c * k)
+    cb, kb = -(-c // 8), -(-k // 8)
+    occ = random_occupancy(rng, kb, cb, 0.4)
+    guest = skmodel.mark_guests(c, k, occ)
+    bounds = skmodel.chunk_bounds(c)
+    counts = skmodel.array_blocks(c, k, occ, guest)
+    kbs = kgroup_kbs(cb)
+    assert counts.shape == (-(-kb // kbs), len(bounds) - 1, 16)
+    for group in range(counts.shape[0]):
+        for chunk in range(counts.shape[1]):
+            entries = occ[group * kbs : (group + 1) * kbs, bounds[chunk] : bounds[chunk + 1]]
+            n = [sum(int(bits) >> p & 1 for bits in entries.flat) for p in range(16)]
+            assert counts[group, chunk].sum() == sum(n)
+            assert counts[group, chunk].max() == hall_bound(n)
+        expected = 4 * counts[group].max(axis=1).sum()
+        assert skmodel.pass_cycles(c, k, occ, guest, group) == expected
+    np.testing.assert_array_equal(counts.sum(axis=1), reference_counts(c, k, occ, guest))
+
+    # Chunks of one pass differ by at most one cb
+    sizes = np.diff(bounds)
+    assert bounds[0] == 0 and bounds[-1] == cb and sizes.max() - sizes.min() <= 1
+
+
+# ---------------------------------------------------------------------------
+# Sparse weights: layer
+# ---------------------------------------------------------------------------
+@pytest.mark.parametrize("name", CASES_3X3)
+def test_sparse_dense_weights_equal_dense(name):
+    data = case_data(name)
+    c, k = data["c"], data["k"]
+    cb, kb = -(-c // 8), -(-k // 8)
+    u = skmodel.weight_transform(data["g"])
+    np.testing.assert_array_equal(skmodel.transform_weights(c, k, skmodel.pack_weights(data["g"])), u)
+    direct = skmodel.direct(data["op"], data["x"], skmodel.pack_weights(data["g"]), k)
+    par = skmodel.pack_params(data["bias"], data["mult"], data["shift"])
+
+    rng = np.random.default_rng(data["seed"])
+    occ = np.full((kb, cb), 0xFFFF, dtype=np.uint16)
+    marks = {
+        "none": np.zeros_like(occ),
+        "balanced": skmodel.mark_guests(c, k, occ),
+        "random": rng.integers(0, 1 << 16, size=occ.shape, dtype=np.uint16),
+    }
+    fitted = 0
+    for kind, guest in marks.items():
+        stream = skmodel.pack_sparse(u, occ, guest)
+        if reference_counts(c, k, occ, guest).max() > 64:
+            with pytest.raises(skmodel.ModelError) as error:
+                skmodel.sparse_layer(data["op"], data["relu"], data["x"], stream, par)
+            assert error.value.code == skmodel.BANK_OVERFLOW, kind
+            continue
+        out, acc = skmodel.sparse_layer(data["op"], data["relu"], data["x"], stream, par)
+        np.testing.assert_array_equal(acc, data["acc"])
+        np.testing.assert_array_equal(acc, direct)
+        np.testing.assert_array_equal(out, data["out"])
+        fitted += 1
+
+    # Every dense weight set with C up to 512 fits without guests
+    assert fitted >= (2 if c <= 512 else 0)
+
+
+SPARSE_LAYERS = [
+    (skmodel.OP_3X3_PAD1, 5, 7, 13, 11),
+    (skmodel.OP_3X3_PAD0, 6, 5, 20, 9),
+    (skmodel.OP_3X3_PAD1, 1, 4, 8, 16),
+    (skmodel.OP_3X3_PAD0, 7, 3, 70, 3),
+    (skmodel.OP_3X3_PAD1, 3, 3, 1, 1),
+]
+
+
+@pytest.mark.parametrize("op, h, w, c, k", SPARSE_LAYERS)
+def test_sparse_layer_against_numpy(op, h, w, c, k):
+    rng = np.random.default_rng(h * w * c * k + op)
+    cb, kb = -(-c // 8), -(-k // 8)
+    x = rng.integers(-128, 128, size=(h, w, c), dtype=np.int8)
+    u = rng.integers(-2048, 2048, size=(k, c, 4, 4), dtype=np.int16)
+    occ = random_occupancy(rng, kb, cb, 0.4)
+    guest = skmodel.mark_guests(c, k, occ)
+    stream = skmodel.pack_sparse(u, occ, guest)
+    bias = rng.integers(INT32_MIN, INT32_MAX, size=k, endpoint=True)
+    mult = rng.integers(-(2**20), 2**20, size=k)
+    shift = rng.integers(10, 40, size=k)
+    par = skmodel.pack_params(bias, mult, shift)
+
+    for relu in (0, 1):
+        out, acc = skmodel.sparse_layer(op, relu, x, stream, par, wt_addr=0x3F_0000_0000)
+        weights = parse_reference(c, k, stream)[0]
+        expected = winograd_reference(op, x, weights)
+        np.testing.assert_array_equal(acc, expected)
+        np.testing.assert_array_equal(out, requant_all(expected, bias, mult, shift, relu))
+
+    # Removing the marks changes no result
+    plain = skmodel.pack_sparse(u, occ, np.zeros_like(occ))
+    np.testing.assert_array_equal(skmodel.sparse_layer(op, 1, x, plain, par)[1], acc)
