@@ -452,7 +452,11 @@ x_(r+1) = x_r + n_r - t_r blocks of position r, where x_16 = x_0 and x_0 is the
 smallest value that keeps every x_r non-negative. Every array then computes
 floor(S / 16) or ceil(S / 16) blocks. This needs x_(r+1) <= n_r for every r,
 which fails when the blocks crowd into a few neighbouring positions (at the
-extreme, blocks of one position can go only to two arrays).
+extreme, blocks of one position can go only to two arrays). Software then
+chooses the split with the smallest largest count. Of 2,000 random masks of
+410 blocks in 1,024, the ring prefix sum fails for 19, and 4 cannot be split
+into 25 or 26 blocks for every array (``make test-model``,
+test_balance_target_rates).
 
 The block holds the blocks of one k-group (Unit Specification, section 2.1) at
 a time, at most 64 per array: a weight bank of 256 two-row words and a block

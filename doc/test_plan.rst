@@ -61,8 +61,12 @@ test_model.py, guest balancing         Over 400 sets of block counts per positio
                                        positions and the smallest is the largest the
                                        max-flow allows. Eight target-layer masks of
                                        410 blocks give 25 or 26 blocks per array and
-                                       104-cycle passes. Per-chunk counts and pass
-                                       cycles for layers with several chunks
+                                       104-cycle passes, and over 2,000 such masks
+                                       the largest count meets the arc bound and the
+                                       masks that defeat the ring prefix sum or the
+                                       split into 25 or 26 are counted and printed.
+                                       Per-chunk counts and pass cycles for layers
+                                       with several chunks
 test_model.py, sparse layer            Every 3x3 case in ``dv/tests/cases``,
                                        transformed and stored with every block, with
                                        no, balanced and random guest marks: output

@@ -496,12 +496,10 @@ def split_feasible(n, low, high):
 
 def hall_bound(n):
     """Smallest possible largest load: position arc a..b feeds only arrays a..b+1."""
-    bound = -(-sum(n) // 16)
-    for start in range(16):
-        for length in range(1, 16):
-            held = sum(n[(start + i) % 16] for i in range(length))
-            bound = max(bound, -(-held // (length + 1)))
-    return bound
+    prefix = np.concatenate(([0], np.cumsum(np.concatenate((n, n)))))
+    lengths = np.arange(1, 16)
+    held = prefix[np.arange(16)[:, None] + lengths] - prefix[np.arange(16)[:, None]]
+    return int(max(-(-sum(n) // 16), (-(-held // (lengths + 1))).max()))
 
 
 # ---------------------------------------------------------------------------
@@ -837,3 +835,19 @@ def test_sparse_layer_against_numpy(op, h, w, c, k):
     # Removing the marks changes no result
     plain = skmodel.pack_sparse(u, occ, np.zeros_like(occ))
     np.testing.assert_array_equal(skmodel.sparse_layer(op, 1, x, plain, par)[1], acc)
+
+
+def test_balance_target_rates(capsys):
+    # How often random target masks defeat the ring prefix sum and the split
+    # into 25 or 26; printed for the interface specification, section 5.4
+    rng = np.random.default_rng(2026)
+    masks = 2000
+    invalid = uneven = 0
+    for _ in range(masks):
+        n = list((rng.permutation(1024) < 410).reshape(64, 16).sum(axis=0))
+        loads = array_loads(n, skmodel.balance(n))
+        assert loads.max() == hall_bound(n)
+        invalid += ring_prefix_sum(n) is None
+        uneven += loads.max() > 26
+    with capsys.disabled():
+        print(f"\nsparse target masks: {masks}, ring prefix sum invalid {invalid}, largest count above 26 {uneven}")
