@@ -477,6 +477,7 @@ int sk_model_sparse_parse(const sk_layer_t *l, uint64_t wt_addr,
   if (wt_addr >= ADDRESS_TOP || wt_addr % 32 != 0) return SK_MODEL_BAD_LAYER;
 
   int cbs = cb_count(l);
+  long offset = 0;
   uint16_t *occ_all = (uint16_t *)malloc(sizeof(uint16_t) * kb_count(l) * cbs);
   uint16_t *guest_all =
       (uint16_t *)malloc(sizeof(uint16_t) * kb_count(l) * cbs);
@@ -486,7 +487,6 @@ int sk_model_sparse_parse(const sk_layer_t *l, uint64_t wt_addr,
   if (u != NULL)
     for (long i = 0; i < (long)l->k * l->c * 16; i++) u[i] = 0;
 
-  long offset = 0;
   rc = SK_MODEL_OK;
   for (int group = 0; group < sk_model_kgroups(l) && rc == SK_MODEL_OK;
        group++) {
