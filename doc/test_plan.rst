@@ -46,7 +46,11 @@ Only the hardest units have testbenches of their own (``make test-unit``).
 Testbench                              Checks
 =====================================  ===============================================
 dv/unit/secded                         Every single flip corrected, double flips
-                                       detected, at widths 9, 32, 64, 70 and 96
+                                       detected, at widths 9, 32, 64, 70 and 96;
+                                       the word decode of the activation, weight
+                                       and accumulator shapes with 0, 1 or 2 flips
+                                       in each codeword, data and both flags per
+                                       codeword
 dv/unit/spad_bank                      Read-after-write order of one RAM bank against
                                        a reference memory and SECDED encoder: held
                                        write answered only for its own address,
@@ -60,7 +64,10 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column
                                        0 included), partial sums and weights, the
-                                       pass tag of every report
+                                       pass tag of every report; swap tags cleared
+                                       and made in the row skew and in the checksum
+                                       column's chain, with the slot and syndrome of
+                                       the first lane report
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill,
@@ -168,6 +175,11 @@ stride_limits                          Pixel strides of 2^16 bytes and more: row
 vfill_ready_hold                       Transform ready held low for random stretches;
                                        every V fill command is held until taken and
                                        the output is exact (C from 65 to 200)
+detect_swap_skew                       A swap tag cleared and one made, in the skew
+                                       of a data row and in the checksum column's
+                                       chain of a random array: lane failures of
+                                       that array only, a rewind for a cleared
+                                       swap, OK and exact
 flip_no_hang                           Swap tag flips in a checksum-column PE and a
                                        data PE, once and in all three runs of a
                                        pass, and a cb count of 0 and of 10 in the

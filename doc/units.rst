@@ -604,6 +604,15 @@ data returns in the cycle on ``cl_acc_pass``. Accumulator address is ``slot x 8 
 pause between any two cycles (both streams together). The first block of a
 stream is preceded by 8 cycles of weight rows alone.
 
+In each array the swap tag of row i reaches data PE (i, j) i + j cycles after
+the cluster input, through the row's skew and the PEs before it. The
+checksum PE of the row takes its swap from a separate 15-stage chain at
+stage i + 8, the same cycle, and never from the data PEs. A flip in either
+path therefore moves the swap of the data columns or of the checksum column
+alone. A cleared swap leaves those columns on the block before, and a made
+swap loads the block after where its row is already in the shadow, so the
+lane relation fails in both cases or the flip changes nothing.
+
 The cluster writes each result into the accumulator (``acc_rd_*`` and
 ``acc_wr_*``) and pulses ``cl_pass_done`` when the write of the item tagged
 last has been presented. The same address can come back 8 cycles later, so
@@ -643,7 +652,9 @@ parameter and staging ports return corrected data. The activation, weight and
 drain ports return the codeword from their output register, and the reader
 decodes it (``sk_secded_word``) where its datapath and its check part: the
 input transform and its sum check, the U path and the checksum weights, and
-the output transform and the drain checks. No register then holds decoded
+the output transform and the drain checks. The ports decode with the same
+module, whose single-error and double-error flags per codeword feed the
+counts and reports, and the readers leave the flags unused. No register then holds decoded
 data that feeds both sides of a check, and a flip in the output register is
 corrected. Single errors in a stored word are
 corrected and counted on ``corr_inc`` (corrections in one cycle, registered).

@@ -123,6 +123,25 @@ module sk_array (
   endgenerate
 
   // ===========================================================================
+  // Checksum column swap
+  // ===========================================================================
+  // The checksum PE of row i takes its swap from this chain, tapped at i + 8,
+  // and not from the row's skew and data PEs. One flip then moves the swap of
+  // the data columns or of the checksum column, never both, so a row that
+  // keeps or takes the wrong weights breaks the lane relation.
+  localparam integer SUM_SWAP_LAT = SK_NROW + SK_NCOL - 1;  // 15
+
+  reg [SUM_SWAP_LAT:1] sum_swap_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sum_swap_reg <= {SUM_SWAP_LAT{1'b0}};
+    end else begin
+      sum_swap_reg <= {sum_swap_reg[SUM_SWAP_LAT-1:1], in_valid & in_swap};
+    end
+  end
+
+  // ===========================================================================
   // Column weight delay lines
   // ===========================================================================
   wire [SK_NCOL*SK_U_W-1:0] col_u_load;
@@ -181,7 +200,7 @@ module sk_array (
 
       wire [SK_VE_W-1:0] v_link     [0:SK_NLANE];
       wire [ SK_NLANE:0] valid_link;
-      /* verilator lint_off UNUSEDSIGNAL */  // the swap tag leaves the checksum column unused
+      /* verilator lint_off UNUSEDSIGNAL */  // the checksum column has its own swap chain
       wire [ SK_NLANE:0] swap_link;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -194,13 +213,16 @@ module sk_array (
 
         wire                w_load;
         wire [WEIGHT_W-1:0] col_load;
+        wire                swap_in;
 
         assign w_load = stage_valid[j] && (stage_idx[j] == ROW_IDX);
 
         if (j < SK_NCOL) begin : g_data
           assign col_load = col_u_load[j*SK_U_W+:SK_U_W];
+          assign swap_in  = swap_link[j];
         end else begin : g_sum
           assign col_load = col_uc_load;
+          assign swap_in  = sum_swap_reg[i+SK_NCOL];
         end
 
         sk_pe #(
@@ -210,7 +232,7 @@ module sk_array (
             .rst        (rst),
             .v_in       (v_link[j]),
             .v_valid_in (valid_link[j]),
-            .v_swap_in  (swap_link[j]),
+            .v_swap_in  (swap_in),
             .w_load     (w_load),
             .w_data     (col_load),
             .psum_in    (psum_link[i][j]),

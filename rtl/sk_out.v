@@ -385,6 +385,12 @@ module sk_out (
 
   generate
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
+      // The scratchpad port reports and counts errors, so the flags are unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SK_NLANE:0] single_unused;
+      wire [SK_NLANE:0] double_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       sk_secded_word #(
           .LANES  (SK_NLANE),
           .LANE_DW(SK_ACC_W),
@@ -392,8 +398,10 @@ module sk_out (
           .DW     (SK_ACCB_DW),
           .CW     (SK_ACCB_CW)
       ) u_dec (
-          .code(dacc_rd_data[p*SK_ACCB_CW+:SK_ACCB_CW]),
-          .data(acc_words[p*SK_ACCB_DW+:SK_ACCB_DW])
+          .code      (dacc_rd_data[p*SK_ACCB_CW+:SK_ACCB_CW]),
+          .data      (acc_words[p*SK_ACCB_DW+:SK_ACCB_DW]),
+          .single_err(single_unused),
+          .double_err(double_unused)
       );
 
       for (l = 0; l < SK_NCOL; l = l + 1) begin : g_lane

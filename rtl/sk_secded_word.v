@@ -8,10 +8,14 @@ module sk_secded_word #(
     parameter integer LANE_DW = 64,
     parameter integer TAIL_DW = 0,
     parameter integer DW = 64,
-    parameter integer CW = 72
+    parameter integer CW = 72,
+    // Derived, never overridden
+    parameter integer NCODE = LANES + ((TAIL_DW > 0) ? 1 : 0)
 ) (
-    input  wire [CW-1:0] code,
-    output wire [DW-1:0] data
+    input  wire [   CW-1:0] code,
+    output wire [   DW-1:0] data,
+    output wire [NCODE-1:0] single_err,
+    output wire [NCODE-1:0] double_err
 );
 
   function integer check_bits;
@@ -31,12 +35,6 @@ module sk_secded_word #(
   localparam integer LANE_CW = LANE_DW + LANE_CB;
   localparam integer TAIL_CB = (TAIL_DW > 0) ? check_bits(TAIL_DW) : 0;
 
-  // The scratchpad port reports and counts errors, so the flags are unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LANES:0] single_unused;
-  wire [LANES:0] double_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
@@ -46,8 +44,8 @@ module sk_secded_word #(
           .data_in   (code[l*LANE_CW+:LANE_DW]),
           .check_in  (code[l*LANE_CW+LANE_DW+:LANE_CB]),
           .data_out  (data[l*LANE_DW+:LANE_DW]),
-          .single_err(single_unused[l]),
-          .double_err(double_unused[l])
+          .single_err(single_err[l]),
+          .double_err(double_err[l])
       );
     end
 
@@ -58,12 +56,9 @@ module sk_secded_word #(
           .data_in   (code[LANES*LANE_CW+:TAIL_DW]),
           .check_in  (code[LANES*LANE_CW+TAIL_DW+:TAIL_CB]),
           .data_out  (data[LANES*LANE_DW+:TAIL_DW]),
-          .single_err(single_unused[LANES]),
-          .double_err(double_unused[LANES])
+          .single_err(single_err[LANES]),
+          .double_err(double_err[LANES])
       );
-    end else begin : g_no_tail
-      assign single_unused[LANES] = 1'b0;
-      assign double_unused[LANES] = 1'b0;
     end
   endgenerate
 

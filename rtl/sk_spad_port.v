@@ -30,23 +30,6 @@ module sk_spad_port #(
     output wire             dbe
 );
 
-  function integer check_bits;
-    input integer width;
-    begin
-      if (width <= 4) check_bits = 4;
-      else if (width <= 11) check_bits = 5;
-      else if (width <= 26) check_bits = 6;
-      else if (width <= 57) check_bits = 7;
-      else if (width <= 120) check_bits = 8;
-      else if (width <= 247) check_bits = 9;
-      else check_bits = 10;
-    end
-  endfunction
-
-  localparam integer LANE_CB = check_bits(LANE_DW);
-  localparam integer LANE_CW = LANE_DW + LANE_CB;
-  localparam integer TAIL_CB = (TAIL_DW > 0) ? check_bits(TAIL_DW) : 0;
-
   // =========================================================================
   // Request stage
   // =========================================================================
@@ -77,32 +60,18 @@ module sk_spad_port #(
   wire [NCODE-1:0] single;
   wire [NCODE-1:0] double;
 
-  genvar l;
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      sk_secded_dec #(
-          .DW(LANE_DW)
-      ) u_dec (
-          .data_in   (raw[l*LANE_CW+:LANE_DW]),
-          .check_in  (raw[l*LANE_CW+LANE_DW+:LANE_CB]),
-          .data_out  (fixed[l*LANE_DW+:LANE_DW]),
-          .single_err(single[l]),
-          .double_err(double[l])
-      );
-    end
-
-    if (TAIL_DW > 0) begin : g_tail
-      sk_secded_dec #(
-          .DW(TAIL_DW)
-      ) u_dec (
-          .data_in   (raw[LANES*LANE_CW+:TAIL_DW]),
-          .check_in  (raw[LANES*LANE_CW+TAIL_DW+:TAIL_CB]),
-          .data_out  (fixed[LANES*LANE_DW+:TAIL_DW]),
-          .single_err(single[LANES]),
-          .double_err(double[LANES])
-      );
-    end
-  endgenerate
+  sk_secded_word #(
+      .LANES  (LANES),
+      .LANE_DW(LANE_DW),
+      .TAIL_DW(TAIL_DW),
+      .DW     (DW),
+      .CW     (CW)
+  ) u_dec (
+      .code      (raw),
+      .data      (fixed),
+      .single_err(single),
+      .double_err(double)
+  );
 
   assign dec_dbe  = en_d1_reg ? double : {NCODE{1'b0}};
   assign dec_half = half_d1_reg;

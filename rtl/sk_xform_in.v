@@ -479,6 +479,12 @@ module sk_xform_in (
 
   generate
     for (a = 0; a < SK_ACT_BANKS; a = a + 1) begin : g_dec
+      // The scratchpad port reports and counts errors, so the flags are unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire single_unused;
+      wire double_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       sk_secded_word #(
           .LANES  (1),
           .LANE_DW(DW),
@@ -486,8 +492,10 @@ module sk_xform_in (
           .DW     (DW),
           .CW     (CW)
       ) u_dec (
-          .code(act_rd_data[a*CW+:CW]),
-          .data(act_word[a*DW+:DW])
+          .code      (act_rd_data[a*CW+:CW]),
+          .data      (act_word[a*DW+:DW]),
+          .single_err(single_unused),
+          .double_err(double_unused)
       );
     end
   endgenerate

@@ -70,6 +70,12 @@ module sk_xform_wt (
   // weights that feed both.
   wire [SK_WT_DW-1:0] row;
 
+  // The scratchpad port reports and counts errors, so the flags are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SK_WT_DW/SK_WT_LANE_DW-1:0] row_single_unused;
+  wire [SK_WT_DW/SK_WT_LANE_DW-1:0] row_double_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   sk_secded_word #(
       .LANES  (SK_WT_DW / SK_WT_LANE_DW),
       .LANE_DW(SK_WT_LANE_DW),
@@ -77,8 +83,10 @@ module sk_xform_wt (
       .DW     (SK_WT_DW),
       .CW     (SK_WT_CW)
   ) u_dec (
-      .code(wt_rd_data),
-      .data(row)
+      .code      (wt_rd_data),
+      .data      (row),
+      .single_err(row_single_unused),
+      .double_err(row_double_unused)
   );
 
   // =========================================================================

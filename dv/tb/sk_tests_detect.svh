@@ -10,6 +10,7 @@
       "detect_acc_tag":    detect_acc_tag();
       "detect_decoded":    detect_decoded();
       "detect_fill_overlap": detect_fill_overlap();
+      "detect_swap_skew":  detect_swap_skew();
       default:             found = 1'b0;
     endcase
   endtask
@@ -412,6 +413,134 @@
     detect_job(DET_ACC_CODE, $urandom_range(0, 15), $urandom_range(0, DET_ACC_CW - 1), -1);
     detect_job(DET_ACT_CODE, $urandom_range(0, 15), $urandom_range(0, DET_ACT_CW - 1), -1);
     detect_job(DET_WT_CODE, 0, $urandom_range(0, DET_WT_CW - 1), -1);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_swap_skew
+  // -------------------------------------------------------------------------
+  // Swap tags on their way to the PEs of one array: the skew of a data row
+  // (row 1 to 7, stage below the row) and the checksum column's own chain
+  // (stages 1 to 15, the checksum PE of row r tapped at r + 8). The tag is
+  // reached through VPI, which takes any array and row. The testbench waits
+  // for an item at the cluster input with the wanted tag, swap for a
+  // cleared swap and no swap for a made one, and inverts it once it has
+  // reached the stage: stage + 1 edges later in the row skew, stage edges
+  // later in the checksum chain.
+  task flip_swap_tag(int unsigned array, int unsigned row, int unsigned stage, bit sum_chain,
+                     bit made, longint unsigned limit, output bit done);
+    string           scope = $sformatf("sk_tb_top.u_dut.u_cluster.g_array[%0d].u_array", array);
+    string           suffix = sum_chain ? "sum_swap_reg" : "swap_skew_reg";
+    string           row_scope = $sformatf("g_skew[%0d].", row);
+    longint unsigned begun = env.sys.cycle;
+    int              index = -1;
+    int              first;
+    int              old;
+
+    done  = 0;
+    first = sk_flip_scan(scope, suffix);
+    if (first >= 0)
+      for (int i = first; i < sk_flip_count(); i++)
+      if (sum_chain || find_text(sk_flip_name(i), row_scope)) index = i;
+    if (index < 0) begin
+      sk_report::fail($sformatf("detect_swap_skew: no %s under %s", suffix, scope));
+      return;
+    end
+
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      if (`SK_DET_CL.cl_in_valid === 1'b1 && `SK_DET_CL.cl_in_swap === !made) begin
+        repeat (sum_chain ? stage : stage + 1) @(negedge env.sys.clk);
+        old = sk_flip_bit(index, sum_chain ? int'(stage) - 1 : int'(stage));
+        sk_report::check(old == int'(!made), $sformatf(
+                         "detect_swap_skew: %s stage %0d held %0d, not the item's tag",
+                         sk_flip_name(index), stage, old));
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  static function bit find_text(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
+  // A cleared swap leaves the data columns, or the checksum column, on the
+  // block before, so the lane relation must fail in the array and the pass
+  // must rerun. A made swap takes the block after from the shadow where it
+  // is already loaded and changes nothing where it is not, so it must be
+  // reported or harmless. Either way the job ends OK with exact output.
+  task detect_swap_job(int unsigned array, int unsigned row, int unsigned stage, bit sum_chain,
+                       bit made);
+    sk_layer         layer;
+    string           what;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0        [$];
+    longint unsigned bound;
+    bit              flipped;
+    bit              ended;
+
+    // Full cbs and kbs, so every row carries data and weights
+    layer = make_layer("detect_swap", 1, 8, 16, 16, 16, 1);
+    what  = $sformatf("%s swap, array %0d %s stage %0d in %s", made ? "made" : "cleared", array,
+                      sum_chain ? "checksum chain" : $sformatf("row %0d skew", row), stage,
+                      layer.name);
+    bound = job_bound(layer);
+
+    env.read(sk_reg::job_count, count_before);
+    detect_rewinds = 0;
+    flipped        = 0;
+    fault.armed    = 1;
+    fork
+      begin
+        bit done;
+        fault.wait_passes(1, bound, done);
+        if (done) flip_swap_tag(array, row, stage, sum_chain, made, bound, done);
+        if (done) begin
+          flipped = 1;
+          sk_report::note($sformatf("fault: %s at cycle %0d", what, env.sys.cycle));
+        end
+      end
+      count_rewinds();
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    if (!ended) return;
+
+    sk_report::check(flipped, $sformatf("%s: the flip never fired", what));
+    check_end(what, sk_reg::result_ok, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                     "%s: SUSPECT 0x%08h after a transient", what, suspect));
+    retry_log(what, data0);
+    sk_report::check(log_count(data0, array, 0) == data0.size(), $sformatf(
+                     "%s: %0d log entries, %0d of them lane failures of array %0d", what,
+                     data0.size(), log_count(data0, array, 0), array));
+    if (!made) begin
+      sk_report::check(data0.size() >= 1, $sformatf("%s: no lane failure logged", what));
+      sk_report::check(detect_rewinds >= 1, $sformatf("%s: no rewind", what));
+    end
+    $display("MEASURE detect_swap_skew %s: %0d log entries, %0d rewinds", what, data0.size(),
+             detect_rewinds);
+    env.check_job(layer);
+    clear_job_state();
+  endtask
+
+  task detect_swap_skew();
+    int unsigned row;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    for (int made = 0; made < 2; made++) begin
+      row = $urandom_range(1, 7);
+      detect_swap_job($urandom_range(0, 15), row, $urandom_range(0, row - 1), 0, made[0]);
+      detect_swap_job($urandom_range(0, 15), 0, $urandom_range(1, 15), 1, made[0]);
+    end
   endtask
 
 `undef SK_DET_ACC_CODE

@@ -6,8 +6,13 @@ ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
 JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
-VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-PINMISSING \
              --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
+
+# A testbench instance that leaves a port out fails the build. tb_seq still
+# leaves five weight fill outputs out and only warns (known issue
+# tb_seq_pins).
+PIN_CHECK := -Werror-PINMISSING
 
 # Seeds, by readable name
 SEED_OAK    := 1
@@ -25,25 +30,25 @@ define run_unit
 endef
 
 secded:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_secded -Mdir $(BUILD)/secded \
-	  rtl/sk_secded_enc.v rtl/sk_secded_dec.v dv/unit/secded/tb_secded_case.sv dv/unit/secded/tb_secded.sv
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_secded -Mdir $(BUILD)/secded \
+	  -f dv/unit/secded/tb_secded.f
 	$(call run_unit,$(BUILD)/secded/Vtb_secded +verilator+seed+$(SEED_OAK),$(BUILD)/secded/oak)
 
 spad_bank:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
 	  rtl/sk_secded_enc.v rtl/sk_ram_1rw.v rtl/sk_ram_1r1w.v rtl/sk_spad_bank.v \
 	  dv/unit/spad_bank/tb_spad_bank_case.sv dv/unit/spad_bank/tb_spad_bank.sv
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_bank/oak)
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_bank/pine)
 
 xform:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_xform -Mdir $(BUILD)/xform \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_xform -Mdir $(BUILD)/xform \
 	  -f dv/unit/xform/tb_xform.f
 	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/xform/oak)
 	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/xform/pine)
 
 cluster:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_cluster -Mdir $(BUILD)/cluster \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster -Mdir $(BUILD)/cluster \
 	  rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_cluster.v \
 	  rtl/chk/sk_cluster_chk.sv dv/unit/cluster/tb_cluster.sv
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)

@@ -9,11 +9,11 @@
 insbuf off
 
 [gold]
-read_slang +incdir+gold/rtl gold/rtl/sk_secded_enc.v gold/rtl/sk_secded_dec.v gold/rtl/sk_ram_1rw.v gold/rtl/sk_ram_1r1w.v gold/rtl/sk_spad_bank.v gold/rtl/sk_spad_port.v gold/rtl/sk_spad.v --top sk_spad --blackboxed-module sk_spad_bank --blackboxed-module sk_spad_port
+read_slang +incdir+gold/rtl gold/rtl/sk_secded_enc.v gold/rtl/sk_secded_dec.v gold/rtl/sk_secded_word.v gold/rtl/sk_ram_1rw.v gold/rtl/sk_ram_1r1w.v gold/rtl/sk_spad_bank.v gold/rtl/sk_spad_port.v gold/rtl/sk_spad.v --top sk_spad --blackboxed-module sk_spad_bank --blackboxed-module sk_spad_port
 prep -top sk_spad
 
 [gate]
-read_slang +incdir+gate/rtl gate/rtl/sk_secded_enc.v gate/rtl/sk_secded_dec.v gate/rtl/sk_ram_1rw.v gate/rtl/sk_ram_1r1w.v gate/rtl/sk_spad_bank.v gate/rtl/sk_spad_port.v gate/rtl/sk_spad.v --top sk_spad --blackboxed-module sk_spad_bank --blackboxed-module sk_spad_port
+read_slang +incdir+gate/rtl gate/rtl/sk_secded_enc.v gate/rtl/sk_secded_dec.v gate/rtl/sk_secded_word.v gate/rtl/sk_ram_1rw.v gate/rtl/sk_ram_1r1w.v gate/rtl/sk_spad_bank.v gate/rtl/sk_spad_port.v gate/rtl/sk_spad.v --top sk_spad --blackboxed-module sk_spad_bank --blackboxed-module sk_spad_port
 prep -top sk_spad
 
 [strategy sat]

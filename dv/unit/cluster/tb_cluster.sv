@@ -338,7 +338,9 @@ module tb_cluster;
     INJ_V,
     INJ_PSUM,
     INJ_SHADOW,
-    INJ_ACTIVE
+    INJ_ACTIVE,
+    INJ_SKEW,
+    INJ_SUM
   } inj_kind_e;
 
   inj_kind_e inj_kind;
@@ -393,6 +395,29 @@ module tb_cluster;
               end
             endcase
           end
+        end
+      end
+    end
+
+    // Swap tags: the row skew of rows 1 to 7 and the checksum column's chain
+    always @(inj_ev) begin
+      if (inj_array == ARRAY && inj_kind == INJ_SUM) begin
+        inj_hit = 1'b1;
+        inj_old = longint'(dut.g_array[ARRAY].u_array.sum_swap_reg[inj_bit]);
+        dut.g_array[ARRAY].u_array.sum_swap_reg[inj_bit] =
+            ~dut.g_array[ARRAY].u_array.sum_swap_reg[inj_bit];
+        inj_new = longint'(dut.g_array[ARRAY].u_array.sum_swap_reg[inj_bit]);
+      end
+    end
+
+    for (genvar gi = 1; gi < SK_NROW; gi++) begin : g_inj_skew
+      always @(inj_ev) begin
+        if (inj_array == ARRAY && inj_row == gi && inj_kind == INJ_SKEW) begin
+          inj_hit = 1'b1;
+          inj_old = longint'(dut.g_array[ARRAY].u_array.g_skew[gi].g_delay.swap_skew_reg[inj_bit]);
+          dut.g_array[ARRAY].u_array.g_skew[gi].g_delay.swap_skew_reg[inj_bit] =
+              ~dut.g_array[ARRAY].u_array.g_skew[gi].g_delay.swap_skew_reg[inj_bit];
+          inj_new = longint'(dut.g_array[ARRAY].u_array.g_skew[gi].g_delay.swap_skew_reg[inj_bit]);
         end
       end
     end
@@ -652,6 +677,17 @@ module tb_cluster;
     return delta[31:0];
   endfunction
 
+  // Prints the reports of a failed case
+  function automatic void fault_result(bit ok, string what);
+    if (!ok) begin
+      foreach (errs[e]) begin
+        $display("  report cycle %0d src %0d kind %0d slot %0d syndrome %h", errs[e].cycle,
+                 errs[e].src, errs[e].kind, errs[e].slot, errs[e].syndrome);
+      end
+    end
+    result(ok, what);
+  endfunction
+
   task automatic fault_case(inj_kind_e kind, int p, int i, int j, int bit_index);
     pass_c stream[$];
     pass_c ps;
@@ -773,13 +809,117 @@ module tb_cluster;
       end
     endcase
 
-    if (!ok) begin
-      foreach (errs[e]) begin
-        $display("  report cycle %0d src %0d kind %0d slot %0d syndrome %h", errs[e].cycle,
-                 errs[e].src, errs[e].kind, errs[e].slot, errs[e].syndrome);
+    fault_result(ok, what);
+  endtask
+
+  // ===========================================================================
+  // Swap tag cases
+  // ===========================================================================
+  // A flip in the row skew moves the swap of the row's data columns, and one
+  // in the checksum chain that of the checksum column of every row tapped
+  // after the flipped stage. A flip at the tag of slot 0 clears the swap,
+  // and those columns keep the block before. A flip at a later slot makes a
+  // swap, and from that slot on those columns take the block after, whose
+  // row is already in the shadow. The issue runs without pauses, so the
+  // shadow load order is known.
+  task automatic swap_case(inj_kind_e kind, int p, int i, int stage, bit made);
+    pass_c stream[$];
+    pass_c ps;
+    int nblocks;
+    int n;
+    int other;
+    int kb;
+    int cb;
+    int other_kb;
+    int other_cb;
+    int slot;
+    int first_slot;
+    bit ok;
+    bit rows[SK_NROW];
+    string what;
+    logic [31:0] want_syndrome;
+
+    cb = $urandom_range(2, 3);
+    kb = ($urandom_range(0, 1) == 1) ? SK_NKB_MAX : 1;
+    slot = $urandom_range(2, SK_SLOTS);
+    ps = new_pass(cb, kb, slot, 1'b0);
+    ps.faulty = 1'b1;
+    nblocks = ps.ncb * ps.nkb;
+    n = made ? $urandom_range(0, nblocks - 2) : $urandom_range(1, nblocks - 1);
+    other = made ? n + 1 : n - 1;
+    kb = n % ps.nkb;
+    cb = n / ps.nkb;
+    other_kb = other % ps.nkb;
+    other_cb = other / ps.nkb;
+    slot = made ? $urandom_range(1, ps.ntiles - 1) : 0;
+
+    // The register holds the item's tag after stage + 1 edges in the row
+    // skew and after stage edges in the checksum chain, whose stages count
+    // from 1. The checksum PE of row r is tapped at stage r + 8.
+    inj_offset = (kind == INJ_SKEW) ? stage + 1 : stage;
+    foreach (rows[r]) rows[r] = (kind == INJ_SKEW) ? (r == i) : (r + SK_NCOL >= stage);
+    inj_kind  = kind;
+    inj_array = p;
+    inj_row   = i;
+    inj_col   = -1;
+    inj_bit   = stage;
+    inj_hit   = 1'b0;
+
+    stream.push_back(ps);
+    errs.delete();
+    add_stream(stream, 0);
+    void'(mark_target(ps.id, kb, cb, slot));
+    what = $sformatf(
+        "%s %s, array %0d row %0d stage %0d, block %0d of %0d slot %0d",
+        kind.name(),
+        made ? "made" : "cleared",
+        p,
+        i,
+        stage,
+        n,
+        nblocks,
+        slot
+    );
+    run_idle(what);
+
+    ok = inj_hit && (inj_old == (made ? 0 : 1));
+    if (!ok) $display("  flip not applied (hit %0b, old tag %0d)", inj_hit, inj_old);
+
+    // Checksum lane minus the data lanes, for each slot from the flip on
+    first_slot = -1;
+    want_syndrome = 32'd0;
+    for (int s = ps.ntiles - 1; s >= slot; s--) begin
+      logic [31:0] syndrome = 32'd0;
+      for (int r = 0; r < SK_NROW; r++) begin
+        if (rows[r]) begin
+          int delta = ps.uc(kb, cb, p, r) - ps.uc(other_kb, other_cb, p, r);
+          if (kind == INJ_SUM) delta = -delta;
+          syndrome += 32'(ps.v[ps.vidx(cb, s, p, r)]) * 32'(delta);
+        end
+      end
+      if (syndrome != 32'd0) begin
+        first_slot = s;
+        want_syndrome = syndrome;
       end
     end
-    result(ok, what);
+
+    foreach (errs[e]) begin
+      if (errs[e].src != p || errs[e].kind != int'(SK_KIND_LANE) ||
+          errs[e].pass != (ps.id % (1 << SK_PASS_W))) begin
+        ok = 1'b0;
+      end
+    end
+    if (first_slot < 0) begin
+      if (errs.size() != 0) ok = 1'b0;
+    end else if (errs.size() == 0) begin
+      ok = 1'b0;
+      $display("  no report, expected slot %0d syndrome %h", first_slot, want_syndrome);
+    end else if (errs[0].slot != first_slot || errs[0].syndrome != want_syndrome) begin
+      ok = 1'b0;
+      $display("  expected slot %0d syndrome %h", first_slot, want_syndrome);
+    end
+
+    fault_result(ok, what);
   endtask
 
   // ===========================================================================
@@ -791,7 +931,8 @@ module tb_cluster;
     CASE_PASS,
     CASE_STREAMS,
     CASE_RESET,
-    CASE_FAULT
+    CASE_FAULT,
+    CASE_SWAP
   } case_kind_e;
 
   typedef struct {
@@ -806,6 +947,7 @@ module tb_cluster;
     int row;
     int col;
     int bit_index;
+    bit made;
     string what;
   } case_t;
 
@@ -843,6 +985,19 @@ module tb_cluster;
     plan.push_back(c);
   endfunction
 
+  // Row 1 to 7 and a skew stage below it, or a checksum chain stage 1 to 15
+  function automatic void plan_swap(inj_kind_e inj, bit made);
+    case_t c;
+    c.kind = CASE_SWAP;
+    c.inj = inj;
+    c.array = INJ_STRIDE * $urandom_range(0, INJ_ARRAYS - 1);
+    c.row = $urandom_range(1, SK_NROW - 1);
+    c.bit_index = (inj == INJ_SKEW) ? $urandom_range(0, c.row - 1) :
+        $urandom_range(1, SK_NROW + SK_NCOL - 1);
+    c.made = made;
+    plan.push_back(c);
+  endfunction
+
   function automatic void build_plan();
     plan_pass(1, 1, SK_SLOTS, 1'b0, 0, "one block");
     plan_pass(2, 1, SK_SLOTS, 1'b0, 0, "same word every 8 cycles");
@@ -875,6 +1030,9 @@ module tb_cluster;
     // Active checksum weight
     for (int k = 0; k < 3; k++) plan_fault(INJ_ACTIVE, SK_NCOL, $urandom_range(0, SK_UC_W - 1));
 
+    // Swap tags in the row skew and in the checksum column's chain
+    for (int k = 0; k < 8; k++) plan_swap((k < 4) ? INJ_SKEW : INJ_SUM, k[0]);
+
     plan_other(CASE_STREAMS, 10, "random streams after faults");
   endfunction
 
@@ -883,6 +1041,7 @@ module tb_cluster;
       CASE_PASS: single_pass(c.ncb, c.nkb, c.ntiles, c.extreme, c.pause_pct, c.what);
       CASE_STREAMS: clean_streams(c.ncb, c.what);
       CASE_RESET: reset_mid_traffic();
+      CASE_SWAP: swap_case(c.inj, c.array, c.row, c.bit_index, c.made);
       default: fault_case(c.inj, c.array, c.row, c.col, c.bit_index);
     endcase
   endtask

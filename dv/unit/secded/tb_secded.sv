@@ -4,9 +4,11 @@
 
 module tb_secded;
 
-  int passed[5];
-  int failed[5];
-  bit done  [5];
+  localparam int CASES = 8;
+
+  int passed[CASES];
+  int failed[CASES];
+  bit done  [CASES];
 
   // Check bit counts: r + 1 with 2^r >= DW + r + 1
   tb_secded_case #(
@@ -63,13 +65,44 @@ module tb_secded;
       .done  (done[4])
   );
 
+  // Word shapes of the activation, weight and accumulator RAMs
+  tb_secded_word_case #(
+      .LANES  (1),
+      .LANE_DW(64),
+      .LANE_CB(8)
+  ) u_act_word (
+      .passed(passed[5]),
+      .failed(failed[5]),
+      .done  (done[5])
+  );
+  tb_secded_word_case #(
+      .LANES  (9),
+      .LANE_DW(64),
+      .LANE_CB(8)
+  ) u_wt_word (
+      .passed(passed[6]),
+      .failed(failed[6]),
+      .done  (done[6])
+  );
+  tb_secded_word_case #(
+      .LANES  (9),
+      .LANE_DW(32),
+      .LANE_CB(7),
+      .TAIL_DW(9),
+      .TAIL_CB(5)
+  ) u_acc_word (
+      .passed(passed[7]),
+      .failed(failed[7]),
+      .done  (done[7])
+  );
+
   initial begin
     int total_passed;
     int total_failed;
-    wait (done[0] && done[1] && done[2] && done[3] && done[4]);
+    foreach (done[i]) wait (done[i]);
     total_passed = 0;
     total_failed = 0;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < CASES; i++) begin
       total_passed += passed[i];
       total_failed += failed[i];
     end
