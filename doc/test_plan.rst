@@ -395,60 +395,61 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 309 jobs and 656,602 cycles. 99.85% of them were
-corrected, detected or harmless, against the target of 99%. Every detection was
-recovered by the retry, so no flip was detected and stopped. The run left 190
-flips in passes discarded or rerun for another flip and 84 RAM flips whose word
-was not read again out of the count, and it saw two corrections with no flipped
-word read, which were not traced further. The table gives the classes per site
-class.
+design counted 2,000 flips in 285 jobs and 645,150 cycles. 99.95% of them were
+corrected, detected or harmless, against the target of 99%. The run left 169
+flips in passes discarded or rerun for another flip and 73 RAM flips whose word
+was not read again out of the count, along with 5 flips drawn after the
+2,000th, and it saw one correction with no flipped word read, which was not
+traced further. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                156          0         98        0        58       0
-PE product                     96          0         71        0        25       0
-PE V, column 0                 82          0         56        0        26       0
-PE V, columns 1-8             103          0         69        0        34       0
-PE active weight               99          0         57        0        42       0
-PE shadow weight               91          0         71        0        20       0
-PE valid and swap              56          0         16        0        40       0
-Checksum column                85          0         60        0        25       0
-Skew and weight delay          74          0         46        0        27       1
-Deskew                         54          0         36        0        18       0
-Accumulate stage               72          0         50        0        22       0
-Array checks                   38          0         37        0         1       0
-Input transform               147          0        119        0        27       1
-Input sum check                52          0         39        0        13       0
-Weight transform              106          0         46        0        60       0
-Output transform              110          0         46        0        63       1
-Output checks                  87          0         21        0        66       0
-Activation RAM                123        122          1        0         0       0
-V RAM                          72         72          0        0         0       0
-Weight RAM                     88         88          0        0         0       0
-Accumulator RAM               114        114          0        0         0       0
-Staging RAM                    95         95          0        0         0       0
-Total                       2,000        491        939        0       567       3
+PE partial sum                165          0        118        0        47       0
+PE product                    107          0         74        0        33       0
+PE V, column 0                 85          0         55        0        30       0
+PE V, columns 1-8             117          0         78        0        39       0
+PE active weight              103          0         57        1        45       0
+PE shadow weight               76          0         60        0        16       0
+PE valid and swap              39          0          9        0        30       0
+Checksum column                94          0         58        0        36       0
+Skew and weight delay          54          0         31        0        23       0
+Deskew                         59          0         42        0        17       0
+Accumulate stage               70          0         39        0        31       0
+Array checks                   35          0         32        0         3       0
+Input transform               109          0         83        1        25       0
+Input sum check                53          0         39        0        14       0
+Weight transform              100          0         46        0        54       0
+Output transform              120          0         51        0        68       1
+Output checks                  96          0         13        0        83       0
+Activation RAM                124        123          1        0         0       0
+V RAM                          85         85          0        0         0       0
+Weight RAM                     87         87          0        0         0       0
+Accumulator RAM                94         94          0        0         0       0
+Staging RAM                   128        128          0        0         0       0
+Total                       2,000        517        886        2       594       1
 ==========================  =====  =========  =========  =======  ========  ======
 
-The three misses are listed below with the layer and pass in which the flip
-fell.
+The two stopped flips fell in passes 0 and 1 of one job (campaign_279, a 7x14
+layer of 14 to 17 channels, pad 0): a flip of the input transform's
+``row_reg`` (bit 722) and one of a PE active weight of array 13. Each was
+logged, and the job ended with FAULT. Two transients in different passes
+should both be recovered, and the cause has not been traced (known issue
+campaign_stop). The miss is
+listed below with the layer and pass in which the flip fell.
 
 ==================================================  ===  =======  ===============  ==========================
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
 ==================================================  ===  =======  ===============  ==========================
-u_cluster array 4, skew row 4, swap_skew_reg        3    137,390  campaign_33, 4   26 output bytes wrong
-u_xform.u_in.grid_col_off_reg                       11   152,934  campaign_42, 11  4 output bytes wrong
-u_out.u_xform.tag_reg                               38   363,317  campaign_119, 7  2 output bytes wrong
+u_out.u_xform.tag_reg                               48   45,645   campaign_10, 31  49 output bytes wrong
 ==================================================  ===  =======  ===============  ==========================
 
-The skew register delays the weight swap of one PE row. A flip makes the whole
-row, its checksum PE included, compute with the other weight bank for a block,
-so the lane relation holds while the row's results are wrong. The input
-transform's column offset moves a window alike for the transform and its sum
-check (known issue xform_window_stages). The output-transform tag carries a
-result to the wrong staging place after the checks (known issue
-drain_addresses).
+The output-transform tag carries a result to the wrong staging place after the
+checks (known issue drain_addresses). The run before the checksum column had
+its own swap chain also missed a flip of a row's swap skew register, which
+moved the swap of the whole row, its checksum PE included, so the lane
+relation held while the row's results were wrong. The cluster unit test and
+``detect_swap_skew`` now clear and make swaps in both chains.
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
