@@ -109,6 +109,12 @@ localparam integer SK_WX_LAT = 4;  // weight transform: decoded row in to shadow
 localparam integer SK_VF_WR_LAT = 9;  // V fill taken to its first V write
 localparam integer SK_VF_NEAR = 4;  // vf_near to the last V write of its fill
 
+// A V fill or drain command taken, or a drain command waiting, for this many
+// cycles has lost its answer. The longest legal wait is a 1x1 drain, 64
+// items of 8 cycles and the staging check, about 800 cycles.
+localparam integer SK_DONE_BOUND = 1024;
+localparam integer SK_DONE_BOUND_W = 10;
+
 // ===========================================================================
 // Descriptor
 // ===========================================================================
@@ -152,6 +158,7 @@ localparam [4:0] SK_SRC_IN_XFORM = 5'd22;
 localparam [4:0] SK_SRC_OUT_XFORM = 5'd23;
 localparam [4:0] SK_SRC_BUS = 5'd24;
 localparam [4:0] SK_SRC_ACC_TAG = 5'd25;  // accumulate address and tags
+localparam [4:0] SK_SRC_SEQ = 5'd26;  // sequencer progress check
 
 localparam integer SK_KIND_W = 3;
 localparam [2:0] SK_KIND_LANE = 3'd0;
@@ -161,7 +168,7 @@ localparam [2:0] SK_KIND_OUT_SUM = 3'd3;
 localparam [2:0] SK_KIND_COUNT = 3'd4;
 localparam [2:0] SK_KIND_RAM_DBE = 3'd5;
 localparam [2:0] SK_KIND_BUS = 3'd6;
-localparam [2:0] SK_KIND_ADDR = 3'd7;  // address or tag parity
+localparam [2:0] SK_KIND_ADDR = 3'd7;  // address or tag parity, progress
 
 // ===========================================================================
 // Region shapes (tiles wide x tiles high)

@@ -343,17 +343,18 @@ module sk_seq (
   wire                 fatal;
   wire [ SK_SRC_W-1:0] stop_src;
   wire                 rewind;
-  wire                 charged;
+  wire                 rerun;
 
-  // A failure charged to a pass starts a recovery. A third failure of one
-  // pass, or one that hits a committed pass, stops the job.
+  // A failure charged to a pass starts a recovery, unless only its drain
+  // runs again. A third failure of one pass, or one that hits a committed
+  // pass, stops the job.
   wire                 job_accept = job_valid & job_ready_reg;
   wire                 recovering = (state_reg == ST_RECOVER);
   wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
   wire                 fault_stop = third | fatal;
   wire                 trigger = running & (fault_stop | bus_err_valid | job_abort);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
-  wire                 retry_now = (state_reg == ST_RUN) & charged;
+  wire                 retry_now = (state_reg == ST_RUN) & rerun;
 
   wire                 units_done = ~vf_busy & ~dr_busy & dma_idle & ~log_pending;
   wire                 units_idle = units_done & quiet;
@@ -678,6 +679,10 @@ module sk_seq (
   wire [SK_SLOTS*LOC_W-1:0] log_rd_lx;
   wire [    RING_DEPTH-1:0] charge;
   wire [    RING_DEPTH-1:0] fail_limit;
+  wire                      drain_fault;
+  wire                      lost_valid;
+  wire                      lost_drain;
+  wire [       RING_AW-1:0] lost_pass;
 
   // The commit pulse and the refetch flag are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -700,8 +705,6 @@ module sk_seq (
   wire [       RING_AW-1:0] commit_pass;
   wire [         PTR_W-1:0] acc_done_ptr;
 
-  assign charged = |charge;
-
   // No pass commits once a stop has begun
   wire commit_en = ((state_reg == ST_RUN) | recovering) & ~trigger & ~timeout;
 
@@ -714,7 +717,7 @@ module sk_seq (
       .flush_next   (flush_next),
       .commit_en    (commit_en),
       .rewind       (rewind),
-      .ram_fault    (sp_err_valid),
+      .drain_fault  (drain_fault),
       .cfg_cb       (cfg_cb),
       .cfg_chunk_cb (chunk_cb),
       .cfg_chunk_big(chunk_big),
@@ -772,6 +775,9 @@ module sk_seq (
       .dr_busy      (dr_busy),
       .wo_pass      (wo_pass),
       .commit_pass  (commit_pass),
+      .lost_valid   (lost_valid),
+      .lost_drain   (lost_drain),
+      .lost_pass    (lost_pass),
       .vf_valid     (vf_valid),
       .vf_ready     (vf_ready),
       .vf_act_half  (vf_act_half),
@@ -1002,6 +1008,9 @@ module sk_seq (
       .out_err_syndrome(out_err_syndrome),
       .bus_err_valid   (bus_err_valid),
       .bus_err_addr    (bus_err_addr[31:0]),
+      .lost_valid      (lost_valid),
+      .lost_drain      (lost_drain),
+      .lost_pass       (lost_pass),
       .xf_pass         (xf_pass),
       .act_pass        (act_pass),
       .act_slot        (xf_act_slot),
@@ -1018,6 +1027,8 @@ module sk_seq (
       .rd_ly           (log_rd_ly),
       .rd_lx           (log_rd_lx),
       .charge          (charge),
+      .rerun           (rerun),
+      .drain_fault     (drain_fault),
       .fail_limit      (fail_limit),
       .third           (third),
       .fatal           (fatal),

@@ -27,6 +27,9 @@ module sk_seq_log (
     out_err_syndrome,
     bus_err_valid,
     bus_err_addr,
+    lost_valid,
+    lost_drain,
+    lost_pass,
     xf_pass,
     act_pass,
     act_slot,
@@ -43,6 +46,8 @@ module sk_seq_log (
     rd_ly,
     rd_lx,
     charge,
+    rerun,
+    drain_fault,
     fail_limit,
     third,
     fatal,
@@ -77,7 +82,12 @@ module sk_seq_log (
   localparam integer SRC_CL = 2;
   localparam integer SRC_OUT = 3;
   localparam integer SRC_BUS = 4;
-  localparam integer NSRC = 5;
+  localparam integer SRC_SEQ = 5;
+  localparam integer NSRC = 6;
+
+  // Syndrome of a progress report
+  localparam [31:0] LOST_VF = 32'd1;
+  localparam [31:0] LOST_DR = 32'd2;
 
   input wire clk;
   input wire rst;
@@ -104,6 +114,9 @@ module sk_seq_log (
   input wire [31:0] out_err_syndrome;
   input wire bus_err_valid;
   input wire [31:0] bus_err_addr;
+  input wire lost_valid;
+  input wire lost_drain;
+  input wire [RING_AW-1:0] lost_pass;
   input wire [RING_AW-1:0] xf_pass;
   input wire [RING_AW-1:0] act_pass;
   input wire [SK_SLOT_W-1:0] act_slot;
@@ -120,6 +133,8 @@ module sk_seq_log (
   input wire [SK_SLOTS*LOC_W-1:0] rd_ly;
   input wire [SK_SLOTS*LOC_W-1:0] rd_lx;
   output wire [RING_DEPTH-1:0] charge;
+  output wire rerun;
+  output wire drain_fault;
   input wire [RING_DEPTH-1:0] fail_limit;
   output wire third;
   output wire fatal;
@@ -196,6 +211,7 @@ module sk_seq_log (
   reg [     NSRC-1:0] new_valid;
   reg [     NSRC-1:0] new_has_pass;
   reg [     NSRC-1:0] new_charge;
+  reg [     NSRC-1:0] new_repeat;
   reg [  RING_AW-1:0] new_pass     [0:NSRC-1];
   reg [SK_SLOT_W-1:0] new_slot     [0:NSRC-1];
   reg [ SK_SRC_W-1:0] new_src      [0:NSRC-1];
@@ -211,6 +227,7 @@ module sk_seq_log (
     new_src[SRC_SP]       = sp_err_src;
     new_kind[SRC_SP]      = SK_KIND_RAM_DBE;
     new_syndrome[SRC_SP]  = sp_err_addr;
+    new_repeat[SRC_SP]    = 1'b0;
 
     new_valid[SRC_XF]     = active & xf_err_valid;
     new_has_pass[SRC_XF]  = 1'b1;
@@ -220,6 +237,7 @@ module sk_seq_log (
     new_src[SRC_XF]       = xf_err_src;
     new_kind[SRC_XF]      = xf_err_kind;
     new_syndrome[SRC_XF]  = xf_err_syndrome;
+    new_repeat[SRC_XF]    = 1'b0;
 
     new_valid[SRC_CL]     = active & cl_err_valid;
     new_has_pass[SRC_CL]  = 1'b1;
@@ -229,6 +247,7 @@ module sk_seq_log (
     new_src[SRC_CL]       = cl_err_src;
     new_kind[SRC_CL]      = cl_err_kind;
     new_syndrome[SRC_CL]  = cl_err_syndrome;
+    new_repeat[SRC_CL]    = 1'b0;
 
     new_valid[SRC_OUT]    = active & out_err_valid;
     new_has_pass[SRC_OUT] = 1'b1;
@@ -238,6 +257,7 @@ module sk_seq_log (
     new_src[SRC_OUT]      = out_err_src;
     new_kind[SRC_OUT]     = out_err_kind;
     new_syndrome[SRC_OUT] = out_err_syndrome;
+    new_repeat[SRC_OUT]   = (out_err_kind != SK_KIND_COUNT);
 
     new_valid[SRC_BUS]    = active & bus_err_valid;
     new_has_pass[SRC_BUS] = 1'b0;
@@ -247,22 +267,42 @@ module sk_seq_log (
     new_src[SRC_BUS]      = SK_SRC_BUS;
     new_kind[SRC_BUS]     = SK_KIND_BUS;
     new_syndrome[SRC_BUS] = bus_err_addr;
+    new_repeat[SRC_BUS]   = 1'b0;
+
+    new_valid[SRC_SEQ]    = active & lost_valid;
+    new_has_pass[SRC_SEQ] = 1'b1;
+    new_charge[SRC_SEQ]   = 1'b1;
+    new_pass[SRC_SEQ]     = lost_pass;
+    new_slot[SRC_SEQ]     = {SK_SLOT_W{1'b0}};
+    new_src[SRC_SEQ]      = SK_SRC_SEQ;
+    new_kind[SRC_SEQ]     = SK_KIND_ADDR;
+    new_syndrome[SRC_SEQ] = lost_drain ? LOST_DR : LOST_VF;
+    new_repeat[SRC_SEQ]   = lost_drain;
   end
 
   // A failure is charged to the pass in whose stage it was found. The
   // source of the report that charges a pass its third failure, or of an
-  // unrecoverable one, is the suspect.
+  // unrecoverable one, is the suspect. A failure of the drain stage alone
+  // (lane relation or output-transform check on the drained words, a
+  // staging double error in the check, a lost drain) repeats the drain,
+  // and every other failure reruns the passes from the commit point.
   reg [RING_DEPTH-1:0] charge_mask;
+  reg                  rerun_any;
+  reg                  repeat_any;
   reg                  third_any;
   reg [  SK_SRC_W-1:0] third_src;
 
   always @(*) begin
     charge_mask = {RING_DEPTH{1'b0}};
+    rerun_any   = 1'b0;
+    repeat_any  = 1'b0;
     third_any   = 1'b0;
     third_src   = {SK_SRC_W{1'b0}};
     for (i = NSRC - 1; i >= 0; i = i - 1) begin
       if (new_valid[i] & new_charge[i]) begin
         charge_mask[new_pass[i]] = 1'b1;
+        if (new_repeat[i]) repeat_any = 1'b1;
+        else rerun_any = 1'b1;
         if (fail_limit[new_pass[i]]) begin
           third_any = 1'b1;
           third_src = new_src[i];
@@ -274,6 +314,8 @@ module sk_seq_log (
   wire sp_fatal = new_valid[SRC_SP] & ~sp_retry;
 
   assign charge = charge_mask;
+  assign rerun = rerun_any;
+  assign drain_fault = repeat_any;
   assign third = third_any;
   assign fatal = sp_fatal;
   assign stop_src = sp_fatal ? sp_err_src : third_src;

@@ -10,7 +10,7 @@ module sk_seq_pass (
     flush_next,
     commit_en,
     rewind,
-    ram_fault,
+    drain_fault,
     cfg_cb,
     cfg_chunk_cb,
     cfg_chunk_big,
@@ -68,6 +68,9 @@ module sk_seq_pass (
     dr_busy,
     wo_pass,
     commit_pass,
+    lost_valid,
+    lost_drain,
+    lost_pass,
     vf_valid,
     vf_ready,
     vf_act_half,
@@ -121,7 +124,7 @@ module sk_seq_pass (
   input wire flush_next;
   input wire commit_en;
   input wire rewind;
-  input wire ram_fault;
+  input wire drain_fault;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [3:0] cfg_chunk_cb;
   input wire [4:0] cfg_chunk_big;
@@ -179,6 +182,9 @@ module sk_seq_pass (
   output wire dr_busy;
   output wire [RING_AW-1:0] wo_pass;
   output wire [RING_AW-1:0] commit_pass;
+  output wire lost_valid;
+  output wire lost_drain;
+  output wire [RING_AW-1:0] lost_pass;
   output wire vf_valid;
   input wire vf_ready;
   output wire vf_act_half;
@@ -311,6 +317,10 @@ module sk_seq_pass (
   reg [3:0] vf_ncb_reg;
   reg [SEQ_W-1:0] act_rel_seq_reg;
   reg [SEQ_W-1:0] wt_rel_seq_reg;
+  reg vf_last_reg;
+  reg vf_last_next_reg;
+  reg [PTR_W-1:0] vf_chk_ptr_reg;
+  reg [SK_DONE_BOUND_W-1:0] vf_age_reg;
 
   wire [RING_AW-1:0] vf_slot = vf_ptr_reg[RING_AW-1:0];
   wire [SEQ_W-1:0] vf_act_ahead = ring_act_seq[vf_slot] - act_rel_seq_reg;
@@ -329,6 +339,12 @@ module sk_seq_pass (
   // writes the half of the next done.
   wire xf_older = (xf_tag == vf_done_seq_reg[0]);
   wire act_older = (act_tag == vf_done_seq_reg[0]);
+
+  // A fill whose done has not come within the bound has lost it. It ends
+  // as if done and fails its pass. A done with no fill in flight is dropped.
+  wire vf_open = (vf_inflight != {SEQ_W{1'b0}});
+  wire vf_lost = vf_open & ~vf_done & (vf_age_reg == SK_DONE_BOUND[SK_DONE_BOUND_W-1:0] - 1'b1);
+  wire vf_end = (vf_open & vf_done) | vf_lost;
 
   assign vf_busy  = (vf_inflight != {SEQ_W{1'b0}}) | vf_valid_reg;
   assign xf_pass  = xf_older ? vf_pass_reg : vf_pass_next_reg;
@@ -357,17 +373,42 @@ module sk_seq_pass (
           vf_chunk_reg    <= vf_chunk_reg + 1'b1;
         end
       end
-      if (vf_done) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
+      if (vf_end) vf_done_seq_reg <= vf_done_seq_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (vf_accept & ((vf_inflight == {SEQ_W{1'b0}}) | ((vf_inflight == 2'd1) & vf_done))) begin
+    if (vf_accept & (~vf_open | ((vf_inflight == 2'd1) & vf_end))) begin
       vf_pass_reg <= vf_slot;
-    end else if (vf_done) begin
+      vf_last_reg <= vf_pass_end;
+    end else if (vf_end) begin
       vf_pass_reg <= vf_pass_next_reg;
+      vf_last_reg <= vf_last_next_reg;
     end
-    if (vf_accept) vf_pass_next_reg <= vf_slot;
+    if (vf_accept) begin
+      vf_pass_next_reg <= vf_slot;
+      vf_last_next_reg <= vf_pass_end;
+    end
+  end
+
+  // Passes whose every V fill has ended, so that every input-transform
+  // report of the pass is in before its drain can commit it
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      vf_chk_ptr_reg <= {PTR_W{1'b0}};
+    end else if (rewind) begin
+      vf_chk_ptr_reg <= commit_ptr_reg;
+    end else if (vf_end & vf_last_reg) begin
+      vf_chk_ptr_reg <= vf_chk_ptr_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | clear | rewind | ~vf_open | vf_end) begin
+      vf_age_reg <= {SK_DONE_BOUND_W{1'b0}};
+    end else begin
+      vf_age_reg <= vf_age_reg + 1'b1;
+    end
   end
 
   // Command fields
@@ -425,20 +466,33 @@ module sk_seq_pass (
   reg [SK_NKB_W-1:0] dr_nkb_reg;
   reg [SK_CNT_W-1:0] dr_cnt_expect_reg;
   reg [PTR_W-1:0] wo_rd_ptr_reg;
+  reg dr_fault_reg;
+  reg dr_again_reg;
+  reg [SK_DONE_BOUND_W-1:0] dr_age_reg;
 
   wire [RING_AW-1:0] dr_slot = dr_ptr_reg[RING_AW-1:0];
   wire [PTR_W-1:0] stg_used = dr_ptr_reg - wo_rd_ptr_reg;
   wire dr_accept = dr_valid_reg & dr_ready;
-  wire dr_raise = (dr_ptr_reg != acc_done_ptr) & (stg_used < 2) & ~dr_busy_reg;
+  wire dr_raise = (dr_ptr_reg != acc_done_ptr) & (dr_ptr_reg != vf_chk_ptr_reg) & (stg_used < 2) &
+      ~dr_busy_reg;
+  wire dr_raise_now = ~dr_valid_reg & go & dr_raise;
+
+  // A drain command not taken, or taken and not answered, within the bound
+  // has lost its answer. A waiting command is withdrawn and a running drain
+  // ends. Either fails the pass in its drain stage. A done with no drain
+  // running is dropped.
+  wire dr_open = dr_valid_reg | dr_busy_reg;
+  wire dr_lost = dr_open & ~dr_accept & ~dr_done &
+      (dr_age_reg == SK_DONE_BOUND[SK_DONE_BOUND_W-1:0] - 1'b1);
+  wire dr_end = (dr_busy_reg & dr_done) | (dr_busy_reg & dr_lost);
 
   // A pass commits at the end of its drain unless a stop has begun or a
-  // failure has been charged to it since its last rewind. The scratchpad
-  // reports one double error per cycle and may drop one of the drain's own,
-  // so any double error during the drain also holds the commit back; the
-  // pass then runs again uncharged with the rerun of the failing pass.
-  reg dr_ram_fault_reg;
-  wire dr_failed = ring_charged[dr_pass_reg] | charge[dr_pass_reg] | dr_ram_fault_reg | ram_fault;
-  wire commit_now = dr_done & commit_en & ~dr_failed;
+  // failure has been charged to it in this attempt. A failure of the drain
+  // stage alone repeats the drain from the held accumulator half; the pass
+  // stays at the commit point and the passes behind it keep running.
+  wire dr_failed = ring_charged[dr_pass_reg] | charge[dr_pass_reg] | dr_lost;
+  wire commit_now = dr_busy_reg & dr_done & commit_en & ~dr_failed;
+  wire dr_repeat = dr_end & (dr_fault_reg | drain_fault | dr_lost);
 
   assign commit      = commit_now;
 
@@ -461,12 +515,13 @@ module sk_seq_pass (
       dr_busy_reg  <= 1'b0;
       dr_ptr_reg   <= commit_ptr_reg;
     end else begin
-      dr_valid_reg <= dr_valid_reg ? ~dr_ready : (go & dr_raise);
+      dr_valid_reg <= dr_valid_reg ? (~dr_ready & ~dr_lost) : dr_raise_now;
       if (dr_accept) begin
         dr_busy_reg <= 1'b1;
         dr_ptr_reg  <= dr_ptr_reg + 1'b1;
-      end else if (dr_done) begin
+      end else if (dr_end) begin
         dr_busy_reg <= 1'b0;
+        if (dr_repeat) dr_ptr_reg <= dr_ptr_reg - 1'b1;
       end
       if (commit_now) begin
         commit_ptr_reg <= commit_ptr_reg + 1'b1;
@@ -480,10 +535,31 @@ module sk_seq_pass (
     if (dr_accept) dr_pass_reg <= dr_slot;
   end
 
+  // A drain-stage failure marks the drain. A repeat or a withdrawn command
+  // starts a new attempt of the pass when its drain is raised again.
   always @(posedge clk) begin
-    if (rst | clear | dr_accept) dr_ram_fault_reg <= 1'b0;
-    else if (dr_busy_reg & ram_fault) dr_ram_fault_reg <= 1'b1;
+    if (rst | clear | dr_accept) dr_fault_reg <= 1'b0;
+    else if (dr_busy_reg & drain_fault) dr_fault_reg <= 1'b1;
   end
+
+  always @(posedge clk) begin
+    if (rst | clear | rewind) dr_again_reg <= 1'b0;
+    else if (dr_repeat | (dr_valid_reg & dr_lost)) dr_again_reg <= 1'b1;
+    else if (dr_raise_now) dr_again_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst | clear | rewind | ~dr_open | dr_accept | dr_done | dr_lost) begin
+      dr_age_reg <= {SK_DONE_BOUND_W{1'b0}};
+    end else begin
+      dr_age_reg <= dr_age_reg + 1'b1;
+    end
+  end
+
+  // Progress report, the V fill first when both are lost in one cycle
+  assign lost_valid = vf_lost | dr_lost;
+  assign lost_drain = ~vf_lost;
+  assign lost_pass  = vf_lost ? vf_pass_reg : (dr_busy_reg ? dr_pass_reg : dr_slot);
 
   always @(posedge clk) begin
     if (~dr_valid_reg) begin
@@ -576,7 +652,9 @@ module sk_seq_pass (
   // =========================================================================
   // A pass's count clears only when that pass commits or its record is
   // written for a new pass. Every report between a failure and the rewind
-  // belongs to the same attempt, so a pass is charged once per attempt.
+  // or the repeated drain belongs to the same attempt, so a pass is charged
+  // once per attempt.
+  wire again = dr_raise_now & dr_again_reg;
   always @(posedge clk) begin
     if (rst) begin
       for (n = 0; n < RING_DEPTH; n = n + 1) begin
@@ -592,7 +670,7 @@ module sk_seq_pass (
         end else if (charge[n] & ~ring_charged[n]) begin
           if (ring_fails[n] != 2'd3) ring_fails[n] <= ring_fails[n] + 1'b1;
           ring_charged[n] <= 1'b1;
-        end else if (rewind) begin
+        end else if (rewind | (again & (dr_slot == n[RING_AW-1:0]))) begin
           ring_charged[n] <= 1'b0;
         end
       end

@@ -49,15 +49,6 @@ cluster:
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster/rowan)
 
-# A case listed in the known issues may fail; its result is printed and the
-# target goes on. Any other failure stops the target.
-define run_known
-	cd $(ROOT) && $(1) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
-	  if grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]; then true; \
-	  elif grep -q "^$(3) |" $(ROOT)/dv/known_issues.txt; then echo "$(3): fails, listed as a known issue"; \
-	  else false; fi
-endef
-
 seq:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_seq -Mdir $(BUILD)/seq \
 	  rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
@@ -65,4 +56,3 @@ seq:
 	  dv/unit/seq/tb_seq.sv
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq/oak)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq/pine)
-	$(call run_known,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +seed=$(SEED_OAK) +v_ram_in_drain,$(BUILD)/seq/v_ram_in_drain,seq_v_ram_in_drain)

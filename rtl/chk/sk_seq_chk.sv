@@ -79,6 +79,8 @@ module sk_seq_chk (
     xf_err_valid,
     cl_err_valid,
     out_err_valid,
+    lost_valid,
+    lost_drain,
     commit,
     recovering,
     rewind,
@@ -178,6 +180,8 @@ module sk_seq_chk (
   input logic recovering;
   input logic rewind;
   input logic refetch;
+  input logic lost_valid;
+  input logic lost_drain;
 
   // =========================================================================
   // Reference state
@@ -188,7 +192,7 @@ module sk_seq_chk (
   wire vf_hs = vf_valid && vf_ready;
   wire dr_hs = dr_valid && dr_ready;
   wire wo_hs = wo_valid && wo_ready;
-  wire fault_seen = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid;
+  wire fault_seen = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || lost_valid;
 
   logic job_active;
   logic stopped;
@@ -283,14 +287,16 @@ module sk_seq_chk (
       if (wo_read_done) read_count <= read_count + 1;
       if (wo_retired) retire_count <= retire_count + 1;
 
-      vf_open <= vf_open + 2'(vf_hs) - 2'(vf_done);
+      // A fill or drain whose answer is lost ends at the progress bound
+      vf_open <= vf_open + 2'(vf_hs) - 2'(vf_done || (lost_valid && !lost_drain));
       if (vf_hs && vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
 
+      // Every drain is of the commit point; a repeated drain keeps it there
       if (dr_hs) begin
         dr_busy  <= 1'b1;
         dr_half  <= dr_acc_half;
-        dr_count <= dr_count + 1;
-      end else if (dr_done) begin
+        dr_count <= commit_count + 1;
+      end else if (dr_done || (lost_valid && lost_drain)) begin
         dr_busy <= 1'b0;
       end
 
@@ -314,11 +320,19 @@ module sk_seq_chk (
       pass_tile_x[vf_pass_count%LOG_PASSES] <= vf_tile_x;
     end
     if (dr_hs) begin
-      pass_ntiles[dr_count%LOG_PASSES]   <= dr_ntiles;
-      pass_kb0[dr_count%LOG_PASSES]      <= dr_kb0;
-      pass_nkb[dr_count%LOG_PASSES]      <= dr_nkb;
-      pass_stg_half[dr_count%LOG_PASSES] <= dr_stg_half;
+      pass_ntiles[commit_count%LOG_PASSES]   <= dr_ntiles;
+      pass_kb0[commit_count%LOG_PASSES]      <= dr_kb0;
+      pass_nkb[commit_count%LOG_PASSES]      <= dr_nkb;
+      pass_stg_half[commit_count%LOG_PASSES] <= dr_stg_half;
     end
+  end
+
+  // Cycles a drain command has waited, for the progress bound
+  logic [CNT_W-1:0] dr_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !dr_valid || dr_ready) dr_wait <= '0;
+    else dr_wait <= dr_wait + 1;
   end
 
   // =========================================================================
@@ -361,8 +375,11 @@ module sk_seq_chk (
       {vf_act_half, vf_v_half, vf_ntiles, vf_reg_ty0, vf_reg_tx0, vf_tile_y, vf_tile_x, vf_cb0, vf_ncb}
   ));
 
+  // A drain command is withdrawn only when it has waited out the progress
+  // bound
   a_dr_hold :
-  assert property (@(posedge clk) disable iff (rst) dr_valid && !dr_ready |=> dr_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+    dr_valid && !dr_ready && dr_wait < SK_DONE_BOUND - 1 |=> dr_valid && $stable(
       {dr_acc_half, dr_stg_half, dr_par_half, dr_ntiles, dr_kb0, dr_nkb, dr_cnt_expect}
   ));
 
@@ -593,6 +610,8 @@ bind sk_seq sk_seq_chk u_seq_chk (
     .xf_err_valid  (xf_err_valid),
     .cl_err_valid  (cl_err_valid),
     .out_err_valid (out_err_valid),
+    .lost_valid    (lost_valid),
+    .lost_drain    (lost_drain),
     .commit        (pass_commit),
     .recovering    (recovering),
     .rewind        (rewind),

@@ -411,6 +411,7 @@ module tb_seq;
     logic   half;
     longint near_at;
     longint done_at;
+    bit     drop;
   } vf_cmd_t;
   vf_cmd_t vf_cmds[$];
   longint vf_first_write[2];
@@ -419,6 +420,13 @@ module tb_seq;
   int ready_pct;
   int read_lat_max;
   bit wo_hold;
+
+  // Lost answers: the next V fill or drain taken never answers, or the
+  // output unit never takes a drain again
+  bit vf_drop;
+  bit dr_drop;
+  bit dr_stuck;
+  logic dr_dropped;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -512,7 +520,9 @@ module tb_seq;
       vf_ready <= cycle >= vf_read_end && !(vf_valid && vf_ready) && ($urandom_range(
           99
       ) < ready_pct);
-      dr_ready <= !dr_busy && !(dr_valid && dr_ready) && ($urandom_range(99) < ready_pct);
+      dr_ready <= !dr_busy && !(dr_valid && dr_ready) && !dr_stuck && ($urandom_range(
+          99
+      ) < ready_pct);
       dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
           !(af_valid && af_ready) && !(wf_valid && wf_ready) && !(wo_valid && wo_ready);
     end
@@ -548,6 +558,8 @@ module tb_seq;
         last_write = cycle + windows + SK_VF_WR_LAT - 1;
         watch(vf_cmds.size() < 2, "V fill taken with two fills in flight");
         cmd.half    = vf_v_half;
+        cmd.drop    = vf_drop;
+        vf_drop     = 1'b0;
         cmd.near_at = last_write - SK_VF_NEAR;
         cmd.done_at = last_write + $urandom_range(4, 1);
         if (vf_cmds.size() != 0 && cmd.done_at <= vf_cmds[$].done_at) begin
@@ -561,7 +573,7 @@ module tb_seq;
         vf_read_end <= cycle + windows;
       end
       if (vf_cmds.size() != 0 && vf_cmds[0].done_at == cycle + 1) begin
-        vf_done <= 1'b1;
+        vf_done <= !vf_cmds[0].drop;
         void'(vf_cmds.pop_front());
       end
       xf_act_tag <= (vf_cmds.size() != 0) ? vf_cmds[0].half : 1'b0;
@@ -583,19 +595,27 @@ module tb_seq;
   end
 
   // Output unit
+  bit dr_drop_now;
+
   always @(posedge clk) begin
     if (rst) begin
-      dr_busy <= 1'b0;
-      dr_done <= 1'b0;
+      dr_busy     <= 1'b0;
+      dr_done     <= 1'b0;
+      dr_dropped  <= 1'b0;
+      dr_drop_now = 1'b0;
     end else begin
-      dr_done <= 1'b0;
+      dr_done    <= 1'b0;
+      dr_dropped <= 1'b0;
       if (dr_valid && dr_ready) begin
-        dr_busy  <= 1'b1;
-        dr_timer <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
+        dr_busy     <= 1'b1;
+        dr_timer    <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
+        dr_drop_now = dr_drop;
+        dr_drop     = 1'b0;
       end else if (dr_busy) begin
         if (dr_timer == 0) begin
-          dr_busy <= 1'b0;
-          dr_done <= 1'b1;
+          dr_busy    <= 1'b0;
+          dr_done    <= !dr_drop_now;
+          dr_dropped <= dr_drop_now;
         end else begin
           dr_timer <= dr_timer - 1;
         end
@@ -633,7 +653,10 @@ module tb_seq;
   int retire_count;
   int done_count;
   int vf_fills[$];
+  int dr_runs[$];
+  int rewinds;
   bit fail_mark[$];
+  bit drain_mark[$];
   bit fail_pending;
   bit expect_fault_stop;
   longint fail_cycle;
@@ -692,11 +715,16 @@ module tb_seq;
         wo_count     <= 0;
         read_count   <= 0;
         retire_count <= 0;
+        rewinds      <= 0;
         vf_fills.delete();
+        dr_runs.delete();
         fail_mark.delete();
+        drain_mark.delete();
         for (int i = 0; i < passes.size(); i++) begin
           vf_fills.push_back(0);
+          dr_runs.push_back(0);
           fail_mark.push_back(1'b0);
+          drain_mark.push_back(1'b0);
         end
         fail_pending = 1'b0;
         logs.delete();
@@ -757,15 +785,22 @@ module tb_seq;
           end else begin
             check(0, $sformatf("drain %0d beyond the last pass", dr_next));
           end
+          if (dr_next < passes.size()) dr_runs[dr_next]++;
           dr_cur  <= dr_next;
           dr_next <= dr_next + 1;
         end
 
-        if (dr_done && !stopped && !stop_now && !fail_mark[dr_cur]) begin
+        // A drain-stage failure, or a drain whose done was lost, repeats
+        // that drain and commits nothing
+        if ((dr_done || dr_dropped) && !stopped && !stop_now && (drain_mark[dr_cur] || dr_dropped)) begin
+          dr_next <= dr_cur;
+          drain_mark[dr_cur] = 1'b0;
+        end else if (dr_done && !stopped && !stop_now && !fail_mark[dr_cur]) begin
           check(dr_cur == commit_count, $sformatf(
                 "pass %0d commits before pass %0d", dr_cur, commit_count));
           commit_count <= commit_count + 1;
         end
+        if (dut.rewind) rewinds <= rewinds + 1;
 
         if (wo_valid && wo_ready) begin
           check(wo_count < commit_count, $sformatf("write-out %0d of an uncommitted pass", wo_count
@@ -1011,16 +1046,32 @@ module tb_seq;
     cl_err_valid <= 1'b0;
   endtask
 
-  // Drain: an output-transform report while pass p drains
+  // Drain: an output-transform report while pass p drains. Only the drain
+  // runs again.
   task automatic fail_drain(int p, int slot);
-    `WAIT_FOR(dr_busy && dr_cur == p && fail_mark[p] == 1'b0)
+    `WAIT_FOR(dr_busy && dr_cur == p && fail_mark[p] == 1'b0 && drain_mark[p] == 1'b0)
     repeat (3) @(negedge clk);
-    mark_fail(p);
+    drain_mark[p] = 1'b1;
     out_err_valid    <= 1'b1;
     out_err_src      <= SK_SRC_OUT_XFORM;
     out_err_kind     <= SK_KIND_OUT_SUM;
     out_err_slot     <= SK_SLOT_W'(slot);
     out_err_syndrome <= 32'h0000_0777;
+    @(negedge clk);
+    out_err_valid <= 1'b0;
+  endtask
+
+  // Drain: an update count report while pass p drains. The accumulated
+  // data is wrong, so the passes run again from the commit point.
+  task automatic fail_count(int p, int slot);
+    `WAIT_FOR(dr_busy && dr_cur == p && fail_mark[p] == 1'b0 && drain_mark[p] == 1'b0)
+    repeat (3) @(negedge clk);
+    mark_fail(p);
+    out_err_valid    <= 1'b1;
+    out_err_src      <= 5'd9;
+    out_err_kind     <= SK_KIND_COUNT;
+    out_err_slot     <= SK_SLOT_W'(slot);
+    out_err_syndrome <= 32'h0000_0007;
     @(negedge clk);
     out_err_valid <= 1'b0;
   endtask
@@ -1060,8 +1111,17 @@ module tb_seq;
       default:
       check_log({"recover_", stage}, 0, 2, 5, SK_SRC_V_RAM, SK_KIND_RAM_DBE, {8'd3, 8'd0, 16'd5});
     endcase
-    check(vf_fills[stage=="v_ram"?0 : (stage=="accumulate"||stage=="drain")?1 : 2] >= 2, {
-          "recover_", stage, ": the failing pass ran again"});
+    if (stage == "drain") begin
+      check(vf_fills[1] == 1 && dr_runs[1] == 2 && rewinds == 0, $sformatf(
+            "recover_drain: pass 1 filled %0d times, drained %0d times, %0d rewinds",
+            vf_fills[1],
+            dr_runs[1],
+            rewinds
+            ));
+    end else begin
+      check(vf_fills[stage=="v_ram"?0 : (stage=="accumulate")?1 : 2] >= 2, {
+            "recover_", stage, ": the failing pass ran again"});
+    end
   endtask
 
   // Two failures of one pass are retried; the third stops the job, logs its
@@ -1102,6 +1162,144 @@ module tb_seq;
     fail_accumulate(2, 3, 9);
     fail_drain(3, 0);
     check_ok("failures_in_three_passes", 3);
+  endtask
+
+  // Drain-stage failures of one pass repeat its drain from the held
+  // accumulator half, with no V refill and no rewind. The third stops the
+  // job with the output transform as suspect, and the pass is not written.
+  task automatic drain_repeats(int count);
+    string name = $sformatf("drain_repeat_%0d", count);
+    int p = 1;
+    int runs = (count > RETRIES) ? count : count + 1;
+    start_job(12, 12, 1, 8, 16);
+    for (int f = 0; f < count; f++) begin
+      if (f == RETRIES) expect_fault_stop = 1'b1;
+      fail_drain(p, f);
+    end
+    if (count > RETRIES) begin
+      check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
+      check(commits_at_stop == p, $sformatf("%s: %0d passes committed, the failing pass is %0d",
+                                            name, commits_at_stop, p));
+    end else begin
+      check_ok(name, count);
+    end
+    for (int f = 0; f < count; f++) begin
+      check_log(name, f, p, f, SK_SRC_OUT_XFORM, SK_KIND_OUT_SUM, 32'h777);
+    end
+    check(vf_fills[p] == 1 && dr_runs[p] == runs && rewinds == 0, $sformatf(
+          "%s: pass %0d filled %0d times, drained %0d times (expected %0d), %0d rewinds",
+          name,
+          p,
+          vf_fills[p],
+          dr_runs[p],
+          runs,
+          rewinds
+          ));
+    expect_fault_stop = 1'b0;
+  endtask
+
+  // A staging double error in the check of pass 1 while pass 2 accumulates:
+  // the accumulate goes on and only the drain of pass 1 runs again
+  task automatic drain_while_accumulating();
+    string name = "drain_while_accumulating";
+    start_job(12, 12, 1, 32, 16);
+    `WAIT_FOR(dr_busy && dr_cur == 1 && cl_in_valid && pass_of(cl_in_pass) == 2 && !drain_mark[1])
+    drain_mark[1] = 1'b1;
+    out_err_valid    <= 1'b1;
+    out_err_src      <= SK_SRC_STG_RAM;
+    out_err_kind     <= SK_KIND_RAM_DBE;
+    out_err_slot     <= SK_SLOT_W'(5);
+    out_err_syndrome <= 32'h0000_002b;
+    @(negedge clk);
+    out_err_valid <= 1'b0;
+    check_ok(name, 1);
+    check_log(name, 0, 1, 5, SK_SRC_STG_RAM, SK_KIND_RAM_DBE, 32'h2b);
+    check(vf_fills[1] == 1 && vf_fills[2] == 1 && dr_runs[1] == 2 && rewinds == 0, $sformatf(
+          "%s: passes 1 and 2 filled %0d and %0d times, pass 1 drained %0d times, %0d rewinds",
+          name,
+          vf_fills[1],
+          vf_fills[2],
+          dr_runs[1],
+          rewinds
+          ));
+  endtask
+
+  // An update count failure in the drain: the accumulated data is wrong, so
+  // the passes run again from the commit point
+  task automatic drain_count_rerun();
+    string name = "drain_count_rerun";
+    start_job(12, 12, 1, 8, 16);
+    fail_count(1, 3);
+    check_ok(name, 1);
+    check_log(name, 0, 1, 3, 9, SK_KIND_COUNT, 7);
+    check(vf_fills[1] == 2 && rewinds == 1, $sformatf(
+          "%s: pass 1 filled %0d times, %0d rewinds", name, vf_fills[1], rewinds));
+  endtask
+
+  // The V fill of the last pass never answers. The progress bound ends it
+  // and charges the pass, which runs again from the commit point.
+  task automatic lost_vf_done();
+    string name = "lost_vf_done";
+    int last;
+    start_job(12, 12, 1, 8, 16);
+    last = passes.size() - 1;
+    `WAIT_FOR(vf_next == last)
+    vf_drop = 1'b1;
+    `WAIT_FOR(dut.lost_valid)
+    mark_fail(last);
+    check_ok(name, 1);
+    check_log(name, 0, last, 0, SK_SRC_SEQ, SK_KIND_ADDR, 1);
+    check(vf_fills[last] == 2 && rewinds == 1, $sformatf(
+          "%s: pass %0d filled %0d times, %0d rewinds", name, last, vf_fills[last], rewinds));
+  endtask
+
+  // The drain of pass 2 never answers. The progress bound ends it, and the
+  // drain runs again.
+  task automatic lost_dr_done();
+    string name = "lost_dr_done";
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(dr_next == 2)
+    dr_drop = 1'b1;
+    check_ok(name, 1);
+    check_log(name, 0, 2, 0, SK_SRC_SEQ, SK_KIND_ADDR, 2);
+    check(vf_fills[2] == 1 && dr_runs[2] == 2 && rewinds == 0, $sformatf(
+          "%s: pass 2 filled %0d times, drained %0d times, %0d rewinds",
+          name,
+          vf_fills[2],
+          dr_runs[2],
+          rewinds
+          ));
+  endtask
+
+  // The output unit stops taking drains. Each wait for it ends at the
+  // progress bound, and the third stops the job with the sequencer as
+  // suspect. Committed passes are written.
+  task automatic stuck_drain();
+    string name = "stuck_drain";
+    bit ok;
+    longint t0;
+    int seq_logs = 0;
+    start_job(12, 12, 1, 8, 16);
+    `WAIT_FOR(commit_count == 2 && !dr_busy && !dr_valid)
+    dr_stuck = 1'b1;
+    t0 = cycle;
+    wait_done(ok);
+    dr_stuck = 1'b0;
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    check(last_status == SK_RES_FAULT && last_suspect_valid && last_suspect_src == SK_SRC_SEQ,
+          $sformatf("%s: status %0h, suspect %0b %0d", name, last_status, last_suspect_valid,
+                    last_suspect_src));
+    check(wo_count == commit_count && retire_count == wo_count && commit_count >= 2, $sformatf(
+          "%s: committed %0d, written %0d, retired %0d", name, commit_count, wo_count, retire_count
+          ));
+    foreach (logs[i]) if (logs[i].src == SK_SRC_SEQ && logs[i].kind == SK_KIND_ADDR) seq_logs++;
+    check(seq_logs == 3 && logs.size() == 3, $sformatf(
+          "%s: %0d progress entries of %0d", name, seq_logs, logs.size()));
+    check(cycle - t0 <= 3 * SK_DONE_BOUND + STOP_LIMIT, $sformatf(
+          "%s: job ended %0d cycles after the output unit stopped", name, cycle - t0));
+    $display("%s: stopped %0d cycles after the output unit stopped, %0d passes written", name,
+             cycle - t0, wo_count);
   endtask
 
   // A stop while committed passes wait for the write client, which takes
@@ -1213,20 +1411,14 @@ module tb_seq;
     read_lat_max      = 60;
     wo_hold           = 1'b0;
     expect_fault_stop = 1'b0;
+    vf_drop           = 1'b0;
+    dr_drop           = 1'b0;
+    dr_stuck          = 1'b0;
     clear_inputs();
     rst = 1'b1;
     repeat (8) @(negedge clk);
     rst <= 1'b0;
     repeat (4) @(negedge clk);
-
-    // A V RAM double error while another pass drains; it runs alone, as a
-    // listed known issue
-    if ($test$plusargs("v_ram_in_drain")) begin
-      recover_stage("v_ram_in_drain");
-      $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
-      $finish;
-    end
 
     run_clean("clean_small", 12, 12, 1, 8, 16);
     run_clean("clean_regions", 18, 18, 1, 16, 72);
@@ -1236,10 +1428,21 @@ module tb_seq;
     recover_stage("accumulate");
     recover_stage("drain");
     recover_stage("v_ram");
+    recover_stage("v_ram_in_drain");
     failures_of_one_pass(2);
     failures_of_one_pass(3);
     run_clean("after_third_failure", 10, 10, 1, 8, 8);
     failures_in_three_passes();
+    drain_repeats(1);
+    drain_repeats(2);
+    drain_repeats(3);
+    run_clean("after_drain_repeat_3", 10, 10, 1, 8, 8);
+    drain_while_accumulating();
+    drain_count_rerun();
+    lost_vf_done();
+    lost_dr_done();
+    stuck_drain();
+    run_clean("after_stuck_drain", 10, 10, 1, 8, 8);
 
     stop_write_waiting(1);
     run_clean("after_write_waiting_1", 10, 10, 1, 8, 8);
