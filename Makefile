@@ -31,11 +31,11 @@ VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style -
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
-              retry_third_failure retry_weight_dbe retry_stages retry_stream \
+              retry_third_failure retry_weight_dbe retry_stages retry_target retry_stream \
               detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap \
               deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
               rate_c256 rate_c512 rate_c2048 \
-              stride_limits vfill_ready_hold flip_no_hang \
+              stride_limits vfill_ready_hold flip_no_hang flip_completion \
               fault_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top formal clean

@@ -57,11 +57,14 @@ The findings are listed below.
        tiles twice.
      - High
      - The staging half is read back and checked before the pass commits and
-       before its first write address.
+       before its first write address. A failure there repeats the drain from
+       the held accumulator half.
      - Staging read-back runs in every top-level test. ``error_log``,
-       ``ram_double_errors``, ``fault_last_tile`` and ``retry_stages`` put
-       double errors in staging words; each checks that no byte is written
-       twice.
+       ``ram_double_errors``, ``fault_last_tile``, ``retry_stages`` and
+       ``retry_target`` put double errors in staging words; each checks that
+       no byte is written twice. The sequencer unit test repeats the drain
+       once, twice and three times (a stop), and while the next pass
+       accumulates.
    * - DR-4
      - Memory drops a read response or never raises WREADY. The timer fires but
        the stop waits for every answer, so no status or interrupt comes.
@@ -102,10 +105,11 @@ The findings are listed below.
      - The lane relation is checked on every accumulator write, so array faults
        are found while the pass still holds its V half. Drain-stage faults
        repeat the drain.
-     - ``retry_stages`` measures the added cycles of one transient per stage
-       on a 12x12x64 to 64 layer against two passes plus one refetch. The
-       measurement on the target layer and on the sparse build is not built
-       yet.
+     - ``retry_target`` measures the added cycles of one transient per stage
+       and one activation double error on the dense target layer against two
+       passes plus one refetch, and ``retry_stages`` the same on a 12x12x64 to
+       64 layer. The measurement on the sparse build is not built, because
+       the sparse build is not.
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.

@@ -453,17 +453,22 @@ Source  Meaning                           Kind    Meaning
 19      Accumulator RAM                   4       Update count
 20      Staging RAM                       5       RAM double error
 21      Parameter RAM                     6       Bus error
-22      Input transform                   7       Address or tag parity
+22      Input transform                   7       Address, tag or progress
 23      Output transform
 24      Bus
 25      Accumulate address and tags
+26      Sequencer progress check
 ======  ================================  ======  ==============================
 
 Kind 7 reports a check on the registers that route data rather than on the
 data. Source 22 with kind 7 is the input transform's check of its V fill
 command, window issue, activation read requests and V writes, and source 25
 with kind 7 is the check of the accumulate tags and the accumulator read and
-write requests. Both are retried like any other failure of the pass.
+write requests. Source 26 with kind 7 is the sequencer's own check that a V
+fill or a drain inside the block ends within 1,024 cycles of its command,
+with syndrome 1 for a V fill and 2 for a drain. All three are retried like
+any other failure of the pass, so no job waits without a bound on a unit
+that has lost the end of its work.
 
 6.4 Stop
 --------
@@ -491,7 +496,10 @@ A tile pass is one sub-block of up to 8 tiles times one k-group (units
 specification, section 2.1). A detected fault that is not corrected fails the
 pass in which it was found, and the pass runs again from the inputs and
 weights still held on chip, together with every later pass that had started.
-A single correctable error never fails a pass.
+A fault found while the pass's results are drained from data still held on
+chip (a lane relation or output-transform failure on the final values, a
+staging double error in the read-back before the write-out) repeats only
+the drain of that pass. A single correctable error never fails a pass.
 
 Each pass can fail twice. Its third failure stops the job with status FAULT
 and sets SUSPECT to the source of that failure (section 6.3). A double error

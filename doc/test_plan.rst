@@ -63,9 +63,21 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        pass tag of every report
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
-                                       the unit specification; one failure in V fill,
-                                       accumulate and drain and a V double error,
-                                       each rerun from the commit point; two
+                                       the unit specification; one failure in V fill
+                                       and accumulate and a V double error, each
+                                       rerun from the commit point; a V double error
+                                       of one pass while another pass drains, which
+                                       still commits; one output-transform failure
+                                       in the drain, which repeats only the drain;
+                                       one, two and three drain failures of one pass
+                                       (the third stops the job with the output
+                                       transform as suspect, with no V refill and no
+                                       rewind); a staging double error in a drain
+                                       while the next pass accumulates; an update
+                                       count failure, rerun from the commit point; a
+                                       lost V fill done, a lost drain done, and an
+                                       output unit that stops taking drains (FAULT,
+                                       source 26, within three progress bounds); two
                                        failures of one pass retried and a third
                                        stopping the job with no further attempt;
                                        one failure in each of three passes; aborts,
@@ -109,10 +121,19 @@ retry_weight_dbe                       A lane failure, then a weight double erro
                                        block alone is read again and the job ends
                                        OK and exact
 retry_stages                           One transient in V fill, accumulate and
-                                       drain, and one activation double error, on a
-                                       12x12x64 to 64 layer: OK, exact, and the
+                                       drain (a staging double error, which repeats
+                                       the drain), and one activation double error,
+                                       on a 12x12x64 to 64 layer: OK, exact, and the
                                        added cycles printed and held to two passes
-                                       plus one refetch (DR-8, DR-10)
+                                       plus one refetch (DR-3, DR-8, DR-10)
+retry_target                           The same four faults, each in its own job, on
+                                       the dense target layer (56x56x64 to 64, pad
+                                       1, memory latency 40) about 40 passes in: OK,
+                                       exact, and the added cycles printed and held
+                                       to 2 x 512 cycles plus one refetch of a 4 x 4
+                                       patch, bounded at 88 cycles (the latency, 32
+                                       beats and 16 cycles), 1,112 in all (DR-3,
+                                       DR-8)
 retry_stream                           C = 520 and 600 (streamed rows): a lane
                                        failure in the second pass, and a double
                                        error in a streamed row after its first
@@ -174,6 +195,17 @@ flip_no_hang                           Swap tag flips in a checksum-column PE an
                                        input transform: OK and exact, or FAULT
                                        with the array as suspect within the stop
                                        bound, never a job without an end
+flip_completion                        The input transform's issue state cleared in
+                                       the V fill of the last pass, its last-window
+                                       marker cleared in a V fill of pass 2, and the
+                                       output unit's state moved from drain to idle
+                                       in the drain of pass 2: each job OK and exact,
+                                       with a failure logged. The output unit's
+                                       state moved from idle to its wait state
+                                       between drains: FAULT with source 26 as
+                                       suspect within three progress bounds of 1,024
+                                       cycles plus the stop bound, committed passes
+                                       written whole
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
@@ -383,40 +415,40 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 309 jobs and 656,602 cycles. 99.85% of them were
-corrected, detected or harmless, against the target of 99%. Every detection was
-recovered by the retry, so no flip was detected and stopped. The run left 190
-flips in passes discarded or rerun for another flip and 84 RAM flips whose word
-was not read again out of the count, and it saw two corrections with no flipped
-word read, which were not traced further. The table gives the classes per site
+design, with the drain repeat and the progress check, counted 2,000 flips in
+304 jobs and 630,599 cycles. 99.85% of them were corrected, detected or
+harmless, against the target of 99%. Every detection was recovered by the
+retry, so no flip was detected and stopped. The run left 158 flips in passes
+discarded or rerun for another flip and 59 RAM flips whose word was not read
+again out of the count, and it saw no correction with no flipped word read. The table gives the classes per site
 class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                156          0         98        0        58       0
-PE product                     96          0         71        0        25       0
-PE V, column 0                 82          0         56        0        26       0
-PE V, columns 1-8             103          0         69        0        34       0
-PE active weight               99          0         57        0        42       0
-PE shadow weight               91          0         71        0        20       0
-PE valid and swap              56          0         16        0        40       0
-Checksum column                85          0         60        0        25       0
-Skew and weight delay          74          0         46        0        27       1
-Deskew                         54          0         36        0        18       0
-Accumulate stage               72          0         50        0        22       0
-Array checks                   38          0         37        0         1       0
-Input transform               147          0        119        0        27       1
-Input sum check                52          0         39        0        13       0
-Weight transform              106          0         46        0        60       0
-Output transform              110          0         46        0        63       1
-Output checks                  87          0         21        0        66       0
-Activation RAM                123        122          1        0         0       0
-V RAM                          72         72          0        0         0       0
-Weight RAM                     88         88          0        0         0       0
-Accumulator RAM               114        114          0        0         0       0
-Staging RAM                    95         95          0        0         0       0
-Total                       2,000        491        939        0       567       3
+PE partial sum                158          0        119        0        39       0
+PE product                    109          0         77        0        32       0
+PE V, column 0                 85          0         54        0        31       0
+PE V, columns 1-8              96          0         63        0        33       0
+PE active weight              100          0         55        0        45       0
+PE shadow weight               89          0         71        0        18       0
+PE valid and swap              71          0         20        0        51       0
+Checksum column                81          0         53        0        28       0
+Skew and weight delay          60          0         35        0        23       2
+Deskew                         56          0         41        0        15       0
+Accumulate stage               72          0         41        0        31       0
+Array checks                   30          0         29        0         1       0
+Input transform               126          0         96        0        29       1
+Input sum check                47          0         38        0         9       0
+Weight transform              132          0         64        0        68       0
+Output transform              111          0         45        0        66       0
+Output checks                  75          0         20        0        55       0
+Activation RAM                108        107          1        0         0       0
+V RAM                          73         73          0        0         0       0
+Weight RAM                    107        105          1        0         1       0
+Accumulator RAM                99         99          0        0         0       0
+Staging RAM                   115        114          1        0         0       0
+Total                       2,000        498        924        0       575       3
 ==========================  =====  =========  =========  =======  ========  ======
 
 The three misses are listed below with the layer and pass in which the flip
@@ -425,18 +457,19 @@ fell.
 ==================================================  ===  =======  ===============  ==========================
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
 ==================================================  ===  =======  ===============  ==========================
-u_cluster array 4, skew row 4, swap_skew_reg        3    137,390  campaign_33, 4   26 output bytes wrong
-u_xform.u_in.grid_col_off_reg                       11   152,934  campaign_42, 11  4 output bytes wrong
-u_out.u_xform.tag_reg                               38   363,317  campaign_119, 7  2 output bytes wrong
+u_cluster array 4, skew row 4, swap_skew_reg        3    132,069  campaign_33, 4   26 output bytes wrong
+u_xform.u_in.grid_col_off_reg                       11   147,608  campaign_42, 11  4 output bytes wrong
+u_cluster array 15, skew row 7, swap_skew_reg       5    207,271  campaign_78, 5   8 output bytes wrong
 ==================================================  ===  =======  ===============  ==========================
 
 The skew register delays the weight swap of one PE row. A flip makes the whole
 row, its checksum PE included, compute with the other weight bank for a block,
-so the lane relation holds while the row's results are wrong. The input
-transform's column offset moves a window alike for the transform and its sum
-check (known issue xform_window_stages). The output-transform tag carries a
-result to the wrong staging place after the checks (known issue
-drain_addresses).
+so the lane relation holds while the row's results are wrong (known issue
+swap_skew). The input transform's column offset moves a window alike for the
+transform and its sum check (known issue xform_window_stages). A run on the
+design before the drain repeat also missed a flip of the output-transform
+tag, which carries a result to the wrong staging place after the checks
+(known issue drain_addresses).
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -539,9 +572,9 @@ retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pip
                                        drain
 retry_bound (DR-16)                    Three single transients in three passes in
                                        flight complete the job
-recovery_cost (DR-8)                   One transient per stage on the target layer,
-                                       added cycles against two passes plus a refetch
-                                       (retry_stages measures a smaller layer)
+sparse_recovery_cost (DR-8)            One transient per stage on the sparse target
+                                       layer, added cycles against two passes plus a
+                                       refetch
 sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
                                        at most 0.5 of dense cycles
 conv1x1 (DR-6)                         Random 1x1 layers with zero detections

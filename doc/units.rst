@@ -229,8 +229,10 @@ outstanding. An activation half is released when every pass of its region has
 committed, a weight half when every pass of its k-group has committed, and an
 accumulator half when its pass has committed.
 
-A failure found in any stage reruns the uncommitted passes from the commit
-point, as section 3.1 describes, and never rewrites a committed pass.
+A failure found in the drain stage on data that is still held repeats the
+drain of its pass. Any other failure reruns the uncommitted passes from the
+commit point. Section 3.1 describes both, and neither rewrites a committed
+pass.
 
 3.1 Retry
 ---------
@@ -240,17 +242,37 @@ loop indices, its halves, a failure count of 0 to 3 and a flag that marks it
 charged in the current attempt. Every fault report names the pass it belongs
 to exactly (section 4.13). The first report for a pass in an attempt charges
 it one failure, and later reports for it in the same attempt are logged only.
-A pass's count clears only when that pass commits, so every pass gets at most
-two retries whatever the other passes in flight do.
+An attempt ends at a rewind, or for a repeated drain when the drain command
+is raised again. A pass's count clears only when that pass commits, so every
+pass gets at most two retries whatever the other passes in flight do.
 
-A failure that is not the third of its pass starts a recovery. The steps are
-listed below.
+A drain that ends with a failure of the drain stage alone charged to its
+pass does not commit it. The same drain command is then raised again, which
+drains the held accumulator half into the same staging half and ends in a
+new staging check. The failures of the drain stage alone are a lane relation
+or output-transform report on the drained words, a staging double error
+found by the staging check and a lost drain (section 3.4). The pass stays at
+the commit point, and the passes behind it keep their V fills and the
+accumulate of the next pass into the other accumulator half goes on. No
+rewind takes place and no quiet time is waited. Drains therefore always run
+at the commit point, and passes still commit in order.
+
+An update count failure or an accumulator double error on the drain port
+means that the accumulated data is wrong or lost, so it reruns the pass from
+the commit point. A parameter double error also reruns the pass, because its
+refetch takes the weight fill port, which the fill walk can hold for the
+next k-group while the other passes run on.
+
+A failure that is not the third of its pass and not of the drain stage alone
+starts a recovery. The steps are listed below.
 
 1. Nothing new is issued: no V fill, drain, accumulate item, activation or
    weight fill, and the pass walk pauses. Committed passes keep writing.
 2. A V fill or drain command already raised is taken and finished. A drain
    that ends with no failure charged to its pass commits that pass, so the
-   commit point can still advance.
+   commit point can still advance. A RAM double error is charged to its own
+   pass alone (section 4.13), so it never holds back the commit of a drain
+   of another pass.
 3. When the V fill, the drain and the accumulate issue are idle and the
    cluster has had no item for 64 cycles, every report of the attempt has
    arrived. The refetches below are then made, one after the other.
@@ -307,25 +329,38 @@ staging word read for the write-out also stops the job with FAULT, because
 the word passed its check and its pass has committed, so the pass cannot be
 retried.
 
-The cost of a recovery depends on the stage in which the failure is found,
-as listed below. A drain-stage repeat from the held accumulator half is not
-built, because every rerun starts at the commit point.
+The scratchpad reports one double error per cycle (section 4.12), so a
+double error on the drain port can go unreported when another port reports
+in the same cycle. The drained word then fails the lane relation or the
+update count in the drain. A lane failure repeats the drain, which reads the
+same word again, so such a word stops the job with FAULT after three
+attempts rather than being recovered by a rerun. It is listed as a known
+issue.
 
-=============  ============================================================
-Found in       Failures and cycles lost
-=============  ============================================================
-V fill         Input-transform check, input address check or activation
-               double error. The accumulate progress of the passes in
-               flight, the quiet time and a V fill, plus the patch refetch
-Accumulate     Lane relation, V parity, tag parity, V, weight or
-               accumulator double error. The failing pass's accumulate
-               progress, the quiet time and a V fill, plus the block
-               refetch for weights
-Drain          Lane relation, update count, output-transform check,
-               accumulator, staging or parameter double error. The failing
-               pass's whole accumulate, the next pass's progress, the quiet
-               time and a V fill, plus the parameter refetch
-=============  ============================================================
+The cost of a failure depends on the stage in which it is found, as listed
+below.
+
+=============  ========================  ==================================
+Found in       Failures                  Action and cycles lost
+=============  ========================  ==================================
+V fill         Input-transform check,    Rerun: the accumulate progress of
+               input address check,      the passes in flight, the quiet
+               activation double error,  time and a V fill, plus the patch
+               lost V fill               refetch
+Accumulate     Lane relation, V parity,  Rerun: the failing pass's
+               tag parity, V, weight or  accumulate progress, the quiet
+               accumulator double error  time and a V fill, plus the block
+                                         refetch for weights
+Drain, data    Lane relation or output-  Drain repeat: one drain and its
+held           transform check on the    staging check (about 200 cycles
+               drained words, staging    for a dense 3x3 pass), hidden
+               double error in the       under the next pass's accumulate
+               check, lost drain         unless that pass ends first
+Drain, data    Update count, drain-port  Rerun: the failing pass's whole
+lost           accumulator double        accumulate, the next pass's
+               error, parameter double   progress, the quiet time and a V
+               error                     fill, plus the parameter refetch
+=============  ========================  ==================================
 
 3.2 Stop
 --------
@@ -397,6 +432,35 @@ The window and bank stages of the input transform ahead of the read request
 carry no parity. A flip there moves a whole window consistently for the
 transform and its sum check, and is not seen. It is listed as a known
 issue.
+
+3.4 Progress check
+------------------
+
+The recovery and the stop wait until every V fill and drain command has been
+answered, so a unit that loses the end of a command would hold the job
+forever. A flip that clears the input transform's issue state or its
+last-window marker, or that moves the output unit's state, can do so. The
+sequencer therefore bounds every answer. A V fill that has been taken, or a
+drain that has been raised or taken, and is not answered within
+SK_DONE_BOUND (1,024) cycles counts as lost. The bound lies above the
+longest legal wait, a 1x1 drain of 64 items at 8 cycles with its staging
+check, about 800 cycles.
+
+A lost answer is reported with source 26 and kind 7, syndrome 1 for a V fill
+and 2 for a drain, and charged to the pass of the command. The command is
+then taken as answered. A lost V fill reruns the passes from the commit
+point, and a lost drain is repeated (section 3.1). A drain command that was
+never taken is withdrawn and raised again. A done that comes with no
+command of its kind in flight is ignored, so a late done cannot end a later
+command.
+
+An output unit that takes no drain again makes every attempt wait out the
+bound, so the third attempt stops the job with FAULT and source 26 as
+suspect, within 3 x 1,024 cycles plus the stop bound of the interface
+specification. The bound also runs during a stop, so a stop never waits for
+a lost answer. A drain starts only after every V fill of its pass has ended,
+so that a pass whose V fill lost its done cannot commit with checks of that
+fill outstanding.
 
 4 Interfaces
 ============
@@ -694,6 +758,9 @@ Accumulator double error           ``cl_acc_pass`` for the accumulate port, the
 Parameter double error             The pass of the drain in progress
 Staging double error, write-out    None. The pass has committed, and the job
                                    stops
+Lost V fill (section 3.4)          The pass of the oldest V fill in flight
+Lost drain (section 3.4)           The pass of the drain in flight, or of the
+                                   drain command waiting
 =================================  ==============================================
 
 At most one report leaves a unit per cycle. The input transform reports an
@@ -701,4 +768,6 @@ address failure ahead of a sum mismatch of the same cycle, and the cluster
 reports lane failures, then tag failures, then V parity failures. The output unit reports 2 cycles
 after detection, in the order output transform, count, lane, lowest position
 first, and drops a second fault found in the same cycle. The sequencer logs a
-report with the tile of the slot and acts on it.
+report with the tile of the slot and acts on it. A report charges no pass
+other than the one listed, so a failure never holds back the commit of
+another pass.

@@ -706,7 +706,7 @@ module sk_seq (
   wire [         PTR_W-1:0] acc_done_ptr;
 
   // No pass commits once a stop has begun
-  wire commit_en = ((state_reg == ST_RUN) | recovering) & ~trigger & ~timeout;
+  wire                      commit_en = ((state_reg == ST_RUN) | recovering) & ~trigger & ~timeout;
 
   sk_seq_pass u_pass (
       .clk          (clk),

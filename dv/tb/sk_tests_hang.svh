@@ -7,6 +7,7 @@
     found = 1'b1;
     case (name)
       "flip_no_hang": flip_no_hang();
+      "flip_completion": flip_completion();
       default:        found = 1'b0;
     endcase
   endtask
@@ -290,6 +291,212 @@
       env.read(sk_reg::job_cycles, job_cycles);
       clear_job_state();
       $display("MEASURE flip_no_hang %s: %0d cycles, %0d added, %0d log entries", cases[c],
+               job_cycles, longint'(job_cycles) - longint'(clean_cycles), data0.size());
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // flip_completion
+  // -------------------------------------------------------------------------
+  // Flips that lose the end of a V fill or a drain. The sequencer must see
+  // that the answer has not come within its progress bound of 1,024 cycles
+  // (unit specification, pass pipeline, retry), fail the pass with source
+  // 26 and kind 7, and recover. One layer with one chunk per pass, run clean
+  // and then once per case:
+  //   issue_last_fill  the input transform's issue state cleared in the V
+  //                    fill of the last pass, which no fill follows: OK and
+  //                    exact, a progress failure logged
+  //   last_marker      the input transform's last-window marker cleared in
+  //                    the V fill of pass 2: OK and exact
+  //   drain_idle       the output unit's state moved from drain to idle in
+  //                    the drain of pass 2: OK and exact, a progress failure
+  //                    logged, the drain repeated
+  //   drain_wait       the output unit's state moved from idle to its wait
+  //                    state between drains, where nothing ends it: each
+  //                    drain command waits out the bound, and the third
+  //                    stops the job with FAULT and source 26 as suspect.
+  //                    It runs last, because the output unit stays locked
+  //                    until reset.
+  localparam int unsigned DoneBound = 1024;
+  localparam int unsigned SourceSeq = 26;
+  localparam int unsigned KindCheck = 7;
+
+  // Waits for the count-th handshake of the V fill (drain 0) or drain
+  // (drain 1) command of the job
+  task hang_wait_command(bit drain, int unsigned count, longint unsigned limit, output bit done);
+    longint unsigned begun = env.sys.cycle;
+    int unsigned     seen = 0;
+    done = 0;
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      if (drain ? (sk_tb_top.u_dut.dr_valid === 1'b1 && sk_tb_top.u_dut.dr_ready === 1'b1)
+                : (sk_tb_top.u_dut.vf_valid === 1'b1 && sk_tb_top.u_dut.vf_ready === 1'b1))
+        seen++;
+      if (seen == count) begin
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Waits for a condition on the unit's state and deposits the new value.
+  // what: 0 issue state cleared while windows issue, 1 last-window marker
+  // cleared, 2 drain to idle, 3 idle to wait with no drain waiting.
+  task hang_flip_state(int unsigned what, longint unsigned limit, output bit done,
+                       output longint unsigned flipped);
+    longint unsigned begun = env.sys.cycle;
+    int unsigned     held = 0;
+    done    = 0;
+    flipped = 0;
+    while (fault.armed && env.sys.cycle - begun < limit) begin
+      @(negedge env.sys.clk);
+      case (what)
+        0: begin
+          if (sk_tb_top.u_dut.u_xform.u_in.issue_reg === 1'b1 && held++ == 3) begin
+            sk_tb_top.u_dut.u_xform.u_in.issue_reg <= 1'b0;
+            done = 1;
+          end
+        end
+        1: begin
+          if (sk_tb_top.u_dut.u_xform.u_in.last_pipe_reg != '0) begin
+            sk_tb_top.u_dut.u_xform.u_in.last_pipe_reg <= '0;
+            done = 1;
+          end
+        end
+        2: begin
+          if (sk_tb_top.u_dut.u_out.state_reg === 3'd1 && held++ == 10) begin
+            sk_tb_top.u_dut.u_out.state_reg <= 3'd0;
+            done = 1;
+          end
+        end
+        default: begin
+          if (sk_tb_top.u_dut.u_out.state_reg === 3'd0 && sk_tb_top.u_dut.dr_valid === 1'b0) begin
+            sk_tb_top.u_dut.u_out.state_reg <= 3'd2;
+            done = 1;
+          end
+        end
+      endcase
+      if (done) begin
+        flipped = env.sys.cycle;
+        sk_report::note($sformatf("fault: completion flip %0d at cycle %0d", what, flipped));
+        return;
+      end
+    end
+  endtask
+
+  task flip_completion();
+    sk_layer layer;
+    sk_pass_t passes[$];
+    string cases[4] = '{"issue_last_fill", "last_marker", "drain_idle", "drain_wait"};
+    int unsigned clean_cycles;
+    int unsigned job_cycles;
+    int unsigned count_before;
+    int unsigned suspect;
+    int unsigned data0[$];
+    int unsigned full;
+    longint unsigned flip_cycle;
+    longint unsigned bound;
+    bit ended;
+
+    fault_setup();
+    env.mem.read_latency  = 20;
+    env.mem.write_latency = 20;
+    env.mem.set_backpressure(100, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    layer = make_layer("completion_clean", 1, 12, 12, 16, 16, 0);
+    layer_passes(layer, passes);
+    env.read(sk_reg::job_count, count_before);
+    start_job(layer);
+    wait_end(layer.name, job_bound(layer), ended);
+    if (!ended) return;
+    check_end(layer.name, sk_reg::result_ok, 0, count_before);
+    env.check_job(layer);
+    env.read(sk_reg::job_cycles, clean_cycles);
+    clear_job_state();
+    $display("MEASURE flip_completion clean job %0d cycles, %0d passes", clean_cycles,
+             passes.size());
+
+    foreach (cases[c]) begin
+      string       what;
+      int unsigned kind_of_flip;
+      int unsigned command;
+      bit          drain;
+
+      kind_of_flip = c;
+      drain = c >= 2;
+      command = (c == 0) ? passes.size() : 3;
+      layer = make_layer($sformatf("completion_%s", cases[c]), 1, 12, 12, 16, 16, 0);
+      what  = $sformatf("%s in %s", cases[c], layer.name);
+      bound = job_bound(layer);
+      env.read(sk_reg::job_count, count_before);
+      retry_flips = 0;
+      flip_cycle  = 0;
+      fault.armed = 1;
+      fork
+        begin
+          bit done;
+          longint unsigned at;
+          if (kind_of_flip == 3) begin
+            hang_wait_command(1, 2, bound, done);
+            if (done) wait (sk_tb_top.u_dut.dr_done === 1'b1);
+          end else begin
+            hang_wait_command(drain, command, bound, done);
+          end
+          if (done) hang_flip_state(kind_of_flip, bound, done, at);
+          if (done) begin
+            retry_flips++;
+            flip_cycle = at;
+          end
+        end
+      join_none
+
+      // A cut fill writes fewer V words than its command, which the unit
+      // checkers reject by construction, so they stay off until the job ends
+      $assertoff;
+      start_job(layer);
+      retry_wait(what, layer, ended);
+      $asserton;
+      if (!ended) return;
+      sk_report::check(retry_flips == 1, $sformatf("%s: the flip was not made", what));
+      hang_log(what, data0);
+
+      if (cases[c] == "drain_wait") begin
+        check_end(what, res_fault, 0, count_before);
+        env.read(sk_reg::suspect, suspect);
+        sk_report::check(suspect == (suspect_valid | SourceSeq), $sformatf(
+                         "%s: SUSPECT 0x%08h, expected 0x%08h", what, suspect,
+                         suspect_valid | SourceSeq));
+        sk_report::check(log_count(data0, SourceSeq, KindCheck) >= 3, $sformatf(
+                         "%s: %0d progress failures logged, expected 3", what,
+                         log_count(data0, SourceSeq, KindCheck)));
+        if (flip_cycle != 0) begin
+          $display("MEASURE flip_completion %s: job end %0d cycles after the flip (bound %0d)",
+                   cases[c], job_end_cycle - flip_cycle, 3 * DoneBound + stop_bound());
+          sk_report::check(job_end_cycle - flip_cycle <= 3 * DoneBound + stop_bound(), $sformatf(
+                           "%s: job end %0d cycles after the flip, above %0d", what,
+                           job_end_cycle - flip_cycle, 3 * DoneBound + stop_bound()));
+        end
+        check_partial(layer, 1, -1, what, full);
+        sk_report::check(full >= 2 && full < passes.size(), $sformatf(
+                         "%s: %0d of %0d passes written", what, full, passes.size()));
+        clear_job_state();
+        continue;
+      end
+
+      check_end(what, sk_reg::result_ok, 0, count_before);
+      env.read(sk_reg::suspect, suspect);
+      sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                       "%s: SUSPECT 0x%08h after a transient", what, suspect));
+      if (cases[c] != "last_marker")
+        sk_report::check(log_count(data0, SourceSeq, KindCheck) >= 1, $sformatf(
+                         "%s: no progress failure logged", what));
+      else
+        sk_report::check(data0.size() >= 1, $sformatf("%s: no failure logged", what));
+      env.check_job(layer);
+      env.read(sk_reg::job_cycles, job_cycles);
+      clear_job_state();
+      $display("MEASURE flip_completion %s: %0d cycles, %0d added, %0d log entries", cases[c],
                job_cycles, longint'(job_cycles) - longint'(clean_cycles), data0.size());
     end
   endtask

@@ -9,6 +9,7 @@
       "retry_third_failure": retry_third_failure();
       "retry_weight_dbe":    retry_weight_dbe();
       "retry_stages":        retry_stages();
+      "retry_target":        retry_target();
       "retry_stream":        retry_stream();
       default:               found = 1'b0;
     endcase
@@ -405,14 +406,30 @@
   endtask
 
   // -------------------------------------------------------------------------
-  // retry_stages
+  // retry_stages, retry_target
   // -------------------------------------------------------------------------
-  // One transient per stage of a pass on a 12x12x64 to 64 layer (one region,
-  // five passes of 512 array cycles), and one activation double error that
-  // needs a refetch. Each job must be exact, and its cycle count against a
-  // clean run of the same layer is printed and held to two passes plus one
-  // refetch. The memory never stalls, so only the fault changes the count.
+  // One transient per stage of a pass and one activation double error that
+  // needs a refetch, each in its own job. Each job must be exact, and its
+  // cycle count against a clean run of the same layer is printed and held to
+  // two passes plus one refetch. The memory never stalls, so only the fault
+  // changes the count. The refetch of a 4 x 4 patch is bounded by the read
+  // latency, its beats and 16 cycles for the fill.
+  //   retry_stages  12x12x64 to 64 (one region, five passes), faults in the
+  //                 third pass or so
+  //   retry_target  56x56x64 to 64, the dense target layer (16 regions, 98
+  //                 passes), faults about 40 passes in
   task retry_stages();
+    recovery_cost("retry_stages", "stage", 12, 1, 3);
+  endtask
+
+  task retry_target();
+    recovery_cost("retry_target", "target", 56, 40, 20);
+  endtask
+
+  // skip: passes done before the V fill and accumulate faults; stg_count:
+  // writes of the chosen staging word in half 0 before its flip
+  task recovery_cost(string test, string prefix, int unsigned size, int unsigned skip,
+                     int unsigned stg_count);
     sk_layer         layer;
     sk_pass_t        passes      [$];
     string           stages      [4] = '{"v_fill", "accumulate", "drain", "act_refetch"};
@@ -436,7 +453,7 @@
     sk_report::note($sformatf("memory: %s", env.mem.describe()));
 
     // clean run
-    layer = make_layer("stages_clean", 1, 12, 12, 64, 64, 0);
+    layer = make_layer($sformatf("%s_clean", prefix), 1, size, size, 64, 64, 0);
     layer_passes(layer, passes);
     pass_cycles    = 8 * layer.cb_count * group_kbs(layer.cb_count);
     refetch_cycles = env.mem.read_latency + 16 * ((layer.c + 31) / 32) + 16;
@@ -448,8 +465,8 @@
     env.check_job(layer);
     env.read(sk_reg::job_cycles, clean_cycles);
     clear_job_state();
-    $display("MEASURE retry_stages clean job %0d cycles, %0d passes of %0d array cycles",
-             clean_cycles, passes.size(), pass_cycles);
+    $display("MEASURE %s clean job %0d cycles, %0d passes of %0d array cycles", test, clean_cycles,
+             passes.size(), pass_cycles);
 
     foreach (stages[s]) begin
       string        what;
@@ -457,15 +474,15 @@
       int unsigned  array;
       int unsigned  bit_index;
 
-      layer = make_layer($sformatf("stage_%s", stages[s]), 1, 12, 12, 64, 64, 0);
+      layer = make_layer($sformatf("%s_%s", prefix, stages[s]), 1, size, size, 64, 64, 0);
       what  = $sformatf("%s transient in %s", stages[s], layer.name);
       bound = job_bound(layer);
       env.read(sk_reg::job_count, count_before);
       retry_flips = 0;
       fault.armed = 1;
       case (s)
-        // a V bit of the word written for one array and channel, once two
-        // passes have accumulated
+        // a V bit of the word written for one array and channel, once the
+        // skipped passes have accumulated
         0: begin
           int unsigned word_bits = 96;  // one array's V word: 8 channels of 12 bits
           bit_index = $urandom_range(0, 15) * word_bits + $urandom_range(0, 7) * 12 +
@@ -473,28 +490,28 @@
           fork
             begin
               bit done;
-              fault.wait_passes(1, bound, done);
+              fault.wait_passes(skip - (skip > 1 ? 1 : 0), bound, done);
               if (done) flip_v_write(bit_index, bound, done);
               if (done) retry_flips++;
             end
           join_none
         end
 
-        // a partial sum in the third pass
+        // a partial sum in the pass after the skipped ones
         1: begin
           site = random_psum(array, bit_index);
           sources[1] = array;
           fork
             begin
               bit done;
-              fault.wait_passes(2, bound, done);
+              fault.wait_passes(skip + 1, bound, done);
               if (done) fault.deposit_when_busy(site, 4, bound, done);
               if (done) retry_flips++;
             end
           join_none
         end
 
-        // a staging word of the third pass, before its check
+        // a staging word, before the check of its pass
         2: begin
           int bits[$];
           int unsigned slot = $urandom_range(0, 7);
@@ -504,13 +521,14 @@
           fork
             begin
               bit done;
-              fault.deposit_after(site, 1, 3, bound, done);
+              fault.deposit_after(site, 1, stg_count, bound, done);
               if (done) retry_flips++;
             end
           join_none
         end
 
-        // an activation word read by the last pass, after the region fill
+        // an activation word read by a later pass of the first region, after
+        // the region fill
         default: begin
           int bits[$];
           int unsigned width;
@@ -555,8 +573,8 @@
 
       added = longint'(job_cycles) - longint'(clean_cycles);
       bound = 2 * pass_cycles + refetch_cycles;
-      $display("MEASURE retry_stages %s: %0d cycles, %0d added (limit %0d: two passes of %0d and one refetch of %0d)",
-               stages[s], job_cycles, added, bound, pass_cycles, refetch_cycles);
+      $display("MEASURE %s %s: %0d cycles, %0d added (limit %0d: two passes of %0d and one refetch of %0d)",
+               test, stages[s], job_cycles, added, bound, pass_cycles, refetch_cycles);
       sk_report::check(added <= longint'(bound), $sformatf(
                        "%s: %0d cycles added, above %0d", what, added, bound));
     end

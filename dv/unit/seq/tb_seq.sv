@@ -599,16 +599,16 @@ module tb_seq;
 
   always @(posedge clk) begin
     if (rst) begin
-      dr_busy     <= 1'b0;
-      dr_done     <= 1'b0;
-      dr_dropped  <= 1'b0;
+      dr_busy    <= 1'b0;
+      dr_done    <= 1'b0;
+      dr_dropped <= 1'b0;
       dr_drop_now = 1'b0;
     end else begin
       dr_done    <= 1'b0;
       dr_dropped <= 1'b0;
       if (dr_valid && dr_ready) begin
-        dr_busy     <= 1'b1;
-        dr_timer    <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
+        dr_busy  <= 1'b1;
+        dr_timer <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
         dr_drop_now = dr_drop;
         dr_drop     = 1'b0;
       end else if (dr_busy) begin
@@ -1178,8 +1178,8 @@ module tb_seq;
     end
     if (count > RETRIES) begin
       check_stop(name, SK_RES_FAULT, 1, SK_SRC_OUT_XFORM, '0);
-      check(commits_at_stop == p, $sformatf("%s: %0d passes committed, the failing pass is %0d",
-                                            name, commits_at_stop, p));
+      check(commits_at_stop == p, $sformatf(
+            "%s: %0d passes committed, the failing pass is %0d", name, commits_at_stop, p));
     end else begin
       check_ok(name, count);
     end
@@ -1288,8 +1288,9 @@ module tb_seq;
     check(ok, {name, ": job ended"});
     if (!ok) return;
     check(last_status == SK_RES_FAULT && last_suspect_valid && last_suspect_src == SK_SRC_SEQ,
-          $sformatf("%s: status %0h, suspect %0b %0d", name, last_status, last_suspect_valid,
-                    last_suspect_src));
+          $sformatf(
+          "%s: status %0h, suspect %0b %0d", name, last_status, last_suspect_valid, last_suspect_src
+          ));
     check(wo_count == commit_count && retire_count == wo_count && commit_count >= 2, $sformatf(
           "%s: committed %0d, written %0d, retired %0d", name, commit_count, wo_count, retire_count
           ));

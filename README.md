@@ -32,8 +32,12 @@ and one level interrupt reports completion and errors.
   tag registers of the input transform and the accumulate path.
 - Tile-pass retry: a detected fault that is not corrected reruns the
   uncommitted passes from the commit point, after an in-place refetch for a
-  double error in the activation, weight or parameter RAM. The third failure
-  of one pass stops the job with status FAULT and its source as suspect.
+  double error in the activation, weight or parameter RAM. A fault found in
+  the drain on data still held repeats only that drain from the held
+  accumulator half. The third failure of one pass stops the job with status
+  FAULT and its source as suspect. A V fill or drain that loses its end
+  fails its pass after a bound of 1,024 cycles, so no job waits on it
+  forever.
 - Descriptor ring with checks, status codes, error log, interrupt, and job and
   busy cycle counters. The register map is in `include/sk_regs.h`.
 
@@ -44,15 +48,19 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 684, 307, 905 and 924 | `make test` (`retry_stages`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.85% (491 corrected, 939 detected and recovered, 567 harmless, 3 missed) | `make test` (`fault_campaign`) |
+| Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
+| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.85% (498 corrected, 924 detected and recovered, 575 harmless, 3 missed) | `make test` (`fault_campaign`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (10 unit rows killed, m02, m08 and m15 proved) and `make mutants` on m04 and m07; the other 14 top-level kills are from the first run |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
 
-The requirements set no utilization target for the three deeper layers. The
+A drain repeat runs under the next pass's accumulate and adds no array
+cycles, so its figures only reflect the later write-out of the repeated pass,
+a few tens of cycles either way. The requirements set no utilization target
+for the three deeper layers. The
 known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
