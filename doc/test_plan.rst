@@ -549,10 +549,15 @@ stop       A stop reaches the idle state within 96       abc pdr, unbounded:
            cycles in which no neighbour owes an answer   undecided (known issue)
 =========  ============================================  ==========================
 
-A bounded run starts from reset, so it cannot reach a third failure of one
-pass: every recovery waits 64 cycles without an item before its rewind. The
-third-failure path is covered by the ``third`` proof, by the unit test and by
-the SVA form in every top-level retry test.
+A bounded run starts from reset. A rerun waits 64 cycles without an item
+before its rewind, so no bounded run reaches a third failure through reruns.
+A drain repeat waits no quiet time, so a third failure through the drain is
+now within reach of a bounded run, but no bounded task was run for it. The
+third-failure path is covered by the ``third`` proof, by the unit test (three
+drain failures of one pass among them) and by the SVA form in every
+top-level retry test. The results in the table were taken before the drain
+repeat and the progress check were added, except where section 2.6 of this
+plan says otherwise.
 
 3 Planned tests
 ===============

@@ -655,6 +655,7 @@ module sk_seq_pass (
   // or the repeated drain belongs to the same attempt, so a pass is charged
   // once per attempt.
   wire again = dr_raise_now & dr_again_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       for (n = 0; n < RING_DEPTH; n = n + 1) begin

@@ -300,7 +300,7 @@
   // -------------------------------------------------------------------------
   // Flips that lose the end of a V fill or a drain. The sequencer must see
   // that the answer has not come within its progress bound of 1,024 cycles
-  // (unit specification, pass pipeline, retry), fail the pass with source
+  // (Unit Specification, section 3.4), fail the pass with source
   // 26 and kind 7, and recover. One layer with one chunk per pass, run clean
   // and then once per case:
   //   issue_last_fill  the input transform's issue state cleared in the V

@@ -11,14 +11,14 @@ read_slang +incdir+gold/rtl gold/rtl/sk_seq_cfg.v gold/rtl/sk_seq_walk.v gold/rt
 prep -top sk_seq
 memory_map
 opt_clean
-setattr -set init 5'b00000 w:u_log.held_valid_reg
+setattr -set init 6'b000000 w:u_log.held_valid_reg
 
 [gate]
 read_slang +incdir+gate/rtl gate/rtl/sk_seq_cfg.v gate/rtl/sk_seq_walk.v gate/rtl/sk_seq_zwalk.v gate/rtl/sk_seq_fill.v gate/rtl/sk_seq_pass.v gate/rtl/sk_seq_issue.v gate/rtl/sk_seq_log.v gate/rtl/sk_seq_retry.v gate/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_retry
 prep -top sk_seq
 memory_map
 opt_clean
-setattr -set init 5'b00000 w:u_log.held_valid_reg
+setattr -set init 6'b000000 w:u_log.held_valid_reg
 
 [match *]
 gold-nomatch /u_log\.(held_valid_reg|held_has_pass_reg|held_pass_reg|new_pass|sel_pass|sel_has_pass|grant|rd_ptr|rd_ty0|rd_tx0|rd_ly|rd_lx|sel_ly|sel_lx|tile_y|tile_x|commit_pass).*/
