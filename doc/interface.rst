@@ -460,13 +460,13 @@ Source  Meaning                           Kind    Meaning
 26      Sequencer progress check
 ======  ================================  ======  ==============================
 
-Kind 7 reports a check on the registers that route data rather than on the
-data. Source 22 with kind 7 is the input transform's check of its V fill
+Kind 7 reports a check on the registers that route data, or on the progress
+of a unit, rather than on the data. Source 22 with kind 7 is the input transform's check of its V fill
 command, window issue, activation read requests and V writes, and source 25
 with kind 7 is the check of the accumulate tags and the accumulator read and
-write requests. Source 26 with kind 7 is the sequencer's own check that a V
-fill or a drain inside the block ends within 1,024 cycles of its command,
-with syndrome 1 for a V fill and 2 for a drain. All three are retried like
+write requests. Source 26 with kind 7 is the sequencer's own check that
+every V fill and drain inside the block is taken and ended within 1,024
+cycles, with syndrome 1 for a V fill and 2 for a drain. All three are retried like
 any other failure of the pass, so no job waits without a bound on a unit
 that has lost the end of its work.
 

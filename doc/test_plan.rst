@@ -556,8 +556,9 @@ now within reach of a bounded run, but no bounded task was run for it. The
 third-failure path is covered by the ``third`` proof, by the unit test (three
 drain failures of one pass among them) and by the SVA form in every
 top-level retry test. The results in the table were taken before the drain
-repeat and the progress check were added, except where section 2.6 of this
-plan says otherwise.
+repeat and the progress check were added. After them, the order task was run
+again and passed at depth 40 (24 minutes on a shared machine); the other
+tasks were not run again.
 
 3 Planned tests
 ===============
