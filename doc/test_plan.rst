@@ -116,9 +116,21 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        the first lane report
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
-                                       the unit specification; one failure in V fill,
-                                       accumulate and drain and a V double error,
-                                       each rerun from the commit point; two
+                                       the unit specification; one failure in V fill
+                                       and accumulate and a V double error, each
+                                       rerun from the commit point; a V double error
+                                       of one pass while another pass drains, which
+                                       still commits; one output-transform failure
+                                       in the drain, which repeats only the drain;
+                                       one, two and three drain failures of one pass
+                                       (the third stops the job with the output
+                                       transform as suspect, with no V refill and no
+                                       rewind); a staging double error in a drain
+                                       while the next pass accumulates; an update
+                                       count failure, rerun from the commit point; a
+                                       lost V fill done, a lost drain done, and an
+                                       output unit that stops taking drains (FAULT,
+                                       source 26, within three progress bounds); two
                                        failures of one pass retried and a third
                                        stopping the job with no further attempt;
                                        one failure in each of three passes; aborts,
@@ -162,10 +174,19 @@ retry_weight_dbe                       A lane failure, then a weight double erro
                                        block alone is read again and the job ends
                                        OK and exact
 retry_stages                           One transient in V fill, accumulate and
-                                       drain, and one activation double error, on a
-                                       12x12x64 to 64 layer: OK, exact, and the
+                                       drain (a staging double error, which repeats
+                                       the drain), and one activation double error,
+                                       on a 12x12x64 to 64 layer: OK, exact, and the
                                        added cycles printed and held to two passes
-                                       plus one refetch (DR-8, DR-10)
+                                       plus one refetch (DR-3, DR-8, DR-10)
+retry_target                           The same four faults, each in its own job, on
+                                       the dense target layer (56x56x64 to 64, pad
+                                       1, memory latency 40) about 40 passes in: OK,
+                                       exact, and the added cycles printed and held
+                                       to 2 x 512 cycles plus one refetch of a 4 x 4
+                                       patch, bounded at 88 cycles (the latency, 32
+                                       beats and 16 cycles), 1,112 in all (DR-3,
+                                       DR-8)
 retry_stream                           C = 520 and 600 (streamed rows): a lane
                                        failure in the second pass, and a double
                                        error in a streamed row after its first
@@ -232,6 +253,17 @@ flip_no_hang                           Swap tag flips in a checksum-column PE an
                                        input transform: OK and exact, or FAULT
                                        with the array as suspect within the stop
                                        bound, never a job without an end
+flip_completion                        The input transform's issue state cleared in
+                                       the V fill of the last pass, its last-window
+                                       marker cleared in a V fill of pass 2, and the
+                                       output unit's state moved from drain to idle
+                                       in the drain of pass 2: each job OK and exact,
+                                       with a failure logged. The output unit's
+                                       state moved from idle to its wait state
+                                       between drains: FAULT with source 26 as
+                                       suspect within three progress bounds of 1,024
+                                       cycles plus the stop bound, committed passes
+                                       written whole
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 =====================================  ===============================================
@@ -488,14 +520,6 @@ listed below with the layer and pass in which the flip fell.
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
 ==================================================  ===  =======  ===============  ==========================
 u_out.u_xform.tag_reg                               48   45,645   campaign_10, 31  49 output bytes wrong
-==================================================  ===  =======  ===============  ==========================
-
-The output-transform tag carries a result to the wrong staging place after the
-checks (known issue drain_addresses). The run before the checksum column had
-its own swap chain also missed a flip of a row's swap skew register, which
-moved the swap of the whole row, its checksum PE included, so the lane
-relation held while the row's results were wrong. The cluster unit test and
-``detect_swap_skew`` now clear and make swaps in both chains.
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -575,10 +599,16 @@ stop       A stop reaches the idle state within 96       abc pdr, unbounded:
            cycles in which no neighbour owes an answer   undecided (known issue)
 =========  ============================================  ==========================
 
-A bounded run starts from reset, so it cannot reach a third failure of one
-pass: every recovery waits 64 cycles without an item before its rewind. The
-third-failure path is covered by the ``third`` proof, by the unit test and by
-the SVA form in every top-level retry test.
+A bounded run starts from reset. A rerun waits 64 cycles without an item
+before its rewind, so no bounded run reaches a third failure through reruns.
+A drain repeat waits no quiet time, so a third failure through the drain is
+now within reach of a bounded run, but no bounded task was run for it. The
+third-failure path is covered by the ``third`` proof, by the unit test (three
+drain failures of one pass among them) and by the SVA form in every
+top-level retry test. The results in the table were taken before the drain
+repeat and the progress check were added. After them, the order task was run
+again and passed at depth 40 (24 minutes on a shared machine); the other
+tasks were not run again.
 
 3 Planned tests
 ===============
@@ -598,9 +628,9 @@ retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pip
                                        drain
 retry_bound (DR-16)                    Three single transients in three passes in
                                        flight complete the job
-recovery_cost (DR-8)                   One transient per stage on the target layer,
-                                       added cycles against two passes plus a refetch
-                                       (retry_stages measures a smaller layer)
+sparse_recovery_cost (DR-8)            One transient per stage on the sparse target
+                                       layer, added cycles against two passes plus a
+                                       refetch
 sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
                                        at most 0.5 of dense cycles
 conv1x1 (DR-6)                         Random 1x1 layers with zero detections
