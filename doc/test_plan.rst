@@ -55,7 +55,12 @@ dv/unit/xform                          V fill against a reference transform, pad
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and
                                        firing on forced flips, the slot named with
-                                       every returned activation read
+                                       every returned activation read. 1x1 windows
+                                       and weight rows in every region shape and
+                                       bank rotation, with pixels past the bottom
+                                       and right edges, each window read at one
+                                       address. A flip on either side of the
+                                       weight transform leaves the other intact
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column

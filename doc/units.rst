@@ -370,6 +370,8 @@ Accumulator write request       Parity formed from the checked add-stage
 (half, address, pass)           tag, checked at the write
 ==============================  ==========================================
 
+The checks of the input transform apply to 1x1 fills unchanged.
+
 A failure is reported with kind 7 (address or tag parity). The input
 transform reports with source 22 and a syndrome that holds the failing bank
 requests in bits 15:0, the V write parity in bit 16, the V write count in
@@ -581,6 +583,18 @@ chunk run under the array work of the chunk before it. Where the chunks of a
 pass differ in size, the first chunk of the next pass is one cb larger than
 the last chunk before it, which costs about 8 cycles per pass.
 
+A 1x1 fill (``cfg_conv1`` high) runs the same pipeline with the same
+latencies, commands and reports. The window of slot s starts at local pixel
+(4 (ty - ty0), 4 (tx - tx0)) of the region, with tile coordinates from the
+command and no padding. Its 16 pixels are therefore read from the 16 banks at
+one address, window column b of every row coming from bank column (b + cb)
+mod 4. A bank enable is low for a pixel at or beyond H or W. The pixels pass
+through the two transform stages unchanged, so V of array p = 4 dy + dx is
+pixel (dy, dx) sign-extended to 11 bits, with its parity. The sum check adds
+the 16 decoded pixels of each channel with weight +1 and compares the result
+with the sum of the 16 V values. ``cfg_bank_cols`` is 4 bits wide, because a
+1x1 region of 8 tiles has 8 bank columns.
+
 4.10 Accumulate issue (sk_seq, sk_spad, sk_xform, sk_cluster)
 -------------------------------------------------------------
 
@@ -592,6 +606,15 @@ block n is issued SK_WX_LAT cycles after row r of block n + 1: ``vb_rd_*`` in
 cycle t + SK_WX_LAT and ``cl_in_*`` in cycle t + SK_WX_LAT + 2, aligned with
 ``vb_rd_data``. At the cluster input, row r of block n + 1 and slot r of block
 n therefore arrive in the same cycle.
+
+For a 1x1 layer the weight transform takes the 8 weights of the row from
+codeword 0, weight co in byte co. Column j of U is weight j sign-extended to
+12 bits in all 16 arrays, and every array's checksum weight is the sum of the
+8 weights. U and the checksum weights pass through the registers of the 3x3
+stages, so SK_WX_LAT is unchanged, and the checksum weights are formed on
+their own path from the decoded row, as for 3x3 layers. Codewords 1 to 8 are
+read and checked as usual, so a double error in any of the nine is reported
+by the scratchpad as for a 3x3 row, although only codeword 0 is used.
 
 The tag ``cl_in_*`` gives the slot, the kb within the k-group, ``cl_in_first``
 (first cb of the pass: write without reading), ``cl_in_swap`` (first slot of a

@@ -5,6 +5,7 @@ module sk_xform (
     clk,
     rst,
     cfg_pad,
+    cfg_conv1,
     cfg_h,
     cfg_w,
     cfg_cb,
@@ -56,10 +57,11 @@ module sk_xform (
 
   // Configuration
   input wire cfg_pad;
+  input wire cfg_conv1;
   input wire [SK_DIM_W-1:0] cfg_h;
   input wire [SK_DIM_W-1:0] cfg_w;
   input wire [SK_CB_W-1:0] cfg_cb;
-  input wire [2:0] cfg_bank_cols;
+  input wire [3:0] cfg_bank_cols;
 
   // V fill command
   input wire vf_valid;
@@ -114,6 +116,7 @@ module sk_xform (
       .clk            (clk),
       .rst            (rst),
       .cfg_pad        (cfg_pad),
+      .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
       .cfg_w          (cfg_w),
       .cfg_cb         (cfg_cb),
@@ -156,6 +159,7 @@ module sk_xform (
   sk_xform_wt u_wt (
       .clk       (clk),
       .rst       (rst),
+      .cfg_conv1 (cfg_conv1),
       .wx_valid  (wx_valid),
       .wx_row    (wx_row),
       .wt_rd_data(wt_rd_data),

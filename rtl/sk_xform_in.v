@@ -5,6 +5,7 @@ module sk_xform_in (
     clk,
     rst,
     cfg_pad,
+    cfg_conv1,
     cfg_h,
     cfg_w,
     cfg_cb,
@@ -48,7 +49,7 @@ module sk_xform_in (
   localparam integer WIN_PIX = WIN * WIN;
   localparam integer CBL_W = 3;  // cb within a chunk
   localparam integer TILE_OFF_W = 3;  // tile offset within a region, 0 to 7
-  localparam integer GRP_W = TILE_OFF_W;  // 4-pixel group of a local pixel, 0 to 4
+  localparam integer GRP_W = TILE_OFF_W;  // 4-pixel group of a local pixel, 0 to 7
   localparam integer AW = SK_ACT_AW;
   localparam integer DW = SK_ACT_DW;
   localparam integer CW = SK_ACT_CW;
@@ -62,8 +63,8 @@ module sk_xform_in (
   localparam integer SUM_W = 16;  // channel sums and their difference
 
   // The sum path adds (x ^ 8'hff) for each pixel of weight -1, which is
-  // -x - 1. Exactly six pixels of a window have weight -1, so 6 restores
-  // the sum whether or not those pixels are padding.
+  // -x - 1. Exactly six pixels of a 3x3 window have weight -1, so 6 restores
+  // the sum whether or not those pixels are padding. A 1x1 window has none.
   localparam [SUM_W-1:0] NEG_FIX = 6;
 
   // Pipeline stages, counted from the issue counters
@@ -79,10 +80,11 @@ module sk_xform_in (
   input wire rst;
 
   input wire cfg_pad;
+  input wire cfg_conv1;
   input wire [SK_DIM_W-1:0] cfg_h;
   input wire [SK_DIM_W-1:0] cfg_w;
   input wire [SK_CB_W-1:0] cfg_cb;
-  input wire [2:0] cfg_bank_cols;
+  input wire [3:0] cfg_bank_cols;
 
   input wire vf_valid;
   output wire vf_ready;
@@ -169,7 +171,7 @@ module sk_xform_in (
   wire chunk_end = last_pipe_reg[ST_VSUM];
 
   // Bank rows are bank_cols x CB words apart
-  wire [AW-1:0] row_stride_next = {{(AW - 3) {1'b0}}, cfg_bank_cols} *
+  wire [AW-1:0] row_stride_next = {{(AW - 4) {1'b0}}, cfg_bank_cols} *
       {{(AW - SK_CB_W) {1'b0}}, cfg_cb};
 
   always @(posedge clk) begin
@@ -301,12 +303,20 @@ module sk_xform_in (
   wire [SK_TILE_W-1:0] tile_x = tile_x_reg[slot_reg*SK_TILE_W+:SK_TILE_W];
   wire [SK_COORD_W-1:0] pad_coord = {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
 
+  // A 3x3 patch starts at (2 ty - pad, 2 tx - pad), a 1x1 patch at (4 ty, 4 tx)
+  wire [SK_COORD_W-1:0] patch_y_next = cfg_conv1 ?
+      {{(SK_COORD_W - SK_TILE_W - 2) {1'b0}}, tile_y, 2'b00} :
+      {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_y, 1'b0} - pad_coord;
+  wire [SK_COORD_W-1:0] patch_x_next = cfg_conv1 ?
+      {{(SK_COORD_W - SK_TILE_W - 2) {1'b0}}, tile_x, 2'b00} :
+      {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_x, 1'b0} - pad_coord;
+
   always @(posedge clk) begin
     tile_cb_reg <= cb0_reg + {{(SK_CB_W - CBL_W) {1'b0}}, cb_local_reg};
     tile_dy_reg <= tile_y[TILE_OFF_W-1:0] - region_ty0_reg;
     tile_dx_reg <= tile_x[TILE_OFF_W-1:0] - region_tx0_reg;
-    patch_y_reg <= {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_y, 1'b0} - pad_coord;
-    patch_x_reg <= {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_x, 1'b0} - pad_coord;
+    patch_y_reg <= patch_y_next;
+    patch_x_reg <= patch_x_next;
   end
 
   // =========================================================================
@@ -334,11 +344,13 @@ module sk_xform_in (
       localparam [GRP_W-1:0] CARRY = (a >= 2) ? UPPER_HALF : LOWER_HALF;
 
       // Group of local pixel 2 d + a is d / 2, plus one for an odd d past the
-      // middle of the window
+      // middle of the window. Local pixel 4 d + a of a 1x1 window is in group d.
       wire [GRP_W-1:0] carry_y = CARRY & {GRP_W{tile_dy_reg[0]}};
       wire [GRP_W-1:0] carry_x = CARRY & {GRP_W{tile_dx_reg[0]}};
-      wire [GRP_W-1:0] group_y = {1'b0, tile_dy_reg[TILE_OFF_W-1:1]} + carry_y;
-      wire [GRP_W-1:0] group_x = {1'b0, tile_dx_reg[TILE_OFF_W-1:1]} + carry_x;
+      wire [GRP_W-1:0] group_y = cfg_conv1 ? tile_dy_reg :
+          {1'b0, tile_dy_reg[TILE_OFF_W-1:1]} + carry_y;
+      wire [GRP_W-1:0] group_x = cfg_conv1 ? tile_dx_reg :
+          {1'b0, tile_dx_reg[TILE_OFF_W-1:1]} + carry_x;
       wire [SK_COORD_W-1:0] pixel_y = patch_y_reg + PIX_OFF;
       wire [SK_COORD_W-1:0] pixel_x = patch_x_reg + PIX_OFF;
 
@@ -357,8 +369,8 @@ module sk_xform_in (
     grid_col_ok_reg  <= col_ok_next;
     grid_row_off_reg <= row_off_next;
     grid_col_off_reg <= col_off_next;
-    grid_rot_y_reg   <= {tile_dy_reg[0], 1'b0};
-    grid_rot_x_reg   <= {tile_dx_reg[0], 1'b0} + tile_cb_reg[1:0];
+    grid_rot_y_reg   <= {tile_dy_reg[0] & ~cfg_conv1, 1'b0};
+    grid_rot_x_reg   <= {tile_dx_reg[0] & ~cfg_conv1, 1'b0} + tile_cb_reg[1:0];
   end
 
   // =========================================================================
@@ -394,7 +406,7 @@ module sk_xform_in (
         assign bank_en_next[BANK] = valid_pipe_reg[ST_GRID] & bank_inside_next[BANK];
         assign bank_addr_next[BANK*AW+:AW] = grid_row_off_reg[win_row*AW+:AW] +
             grid_col_off_reg[win_col*AW+:AW];
-        assign bank_neg_next[BANK] = (win_row == 2'd3) ^ (win_col == 2'd3);
+        assign bank_neg_next[BANK] = ~cfg_conv1 & ((win_row == 2'd3) ^ (win_col == 2'd3));
 
         // Read request parity, checked as the request leaves for the bank
         assign bank_par_next[BANK] = ^{bank_en_next[BANK], bank_addr_next[BANK*AW+:AW]};
@@ -541,6 +553,7 @@ module sk_xform_in (
   // =========================================================================
   // Stage 7: B^T d
   // =========================================================================
+  // A 1x1 window passes through this stage and the next unchanged.
   reg [WIN_PIX*SK_NROW*ROWT_W-1:0] row_reg;
   reg [SK_NROW*SUM_W-1:0] dsum_row_reg;
 
@@ -559,10 +572,10 @@ module sk_xform_in (
         wire [ROWT_W-1:0] e2 = {d2[SK_D_W-1], d2};
         wire [ROWT_W-1:0] e3 = {d3[SK_D_W-1], d3};
 
-        assign row_next[((0*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = e0 - e2;
-        assign row_next[((1*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = e1 + e2;
-        assign row_next[((2*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = e2 - e1;
-        assign row_next[((3*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = e1 - e3;
+        assign row_next[((0*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = cfg_conv1 ? e0 : e0 - e2;
+        assign row_next[((1*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = cfg_conv1 ? e1 : e1 + e2;
+        assign row_next[((2*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = cfg_conv1 ? e2 : e2 - e1;
+        assign row_next[((3*WIN+b)*SK_NROW+j)*ROWT_W+:ROWT_W] = cfg_conv1 ? e3 : e1 - e3;
       end
 
       wire [QUAD_W-1:0] q0 = dquad_reg[(j*WIN+0)*QUAD_W+:QUAD_W];
@@ -572,7 +585,7 @@ module sk_xform_in (
 
       assign dsum_next[j*SUM_W+:SUM_W] = {{(SUM_W - QUAD_W) {q0[QUAD_W-1]}}, q0} +
           {{(SUM_W - QUAD_W) {q1[QUAD_W-1]}}, q1} + {{(SUM_W - QUAD_W) {q2[QUAD_W-1]}}, q2} +
-          {{(SUM_W - QUAD_W) {q3[QUAD_W-1]}}, q3} + NEG_FIX;
+          {{(SUM_W - QUAD_W) {q3[QUAD_W-1]}}, q3} + (NEG_FIX & {SUM_W{~cfg_conv1}});
     end
   endgenerate
 
@@ -600,10 +613,10 @@ module sk_xform_in (
         wire [SK_V_W-1:0] e1 = {{(SK_V_W - ROWT_W) {t1[ROWT_W-1]}}, t1};
         wire [SK_V_W-1:0] e2 = {{(SK_V_W - ROWT_W) {t2[ROWT_W-1]}}, t2};
         wire [SK_V_W-1:0] e3 = {{(SK_V_W - ROWT_W) {t3[ROWT_W-1]}}, t3};
-        wire [SK_V_W-1:0] v0 = e0 - e2;
-        wire [SK_V_W-1:0] v1 = e1 + e2;
-        wire [SK_V_W-1:0] v2 = e2 - e1;
-        wire [SK_V_W-1:0] v3 = e1 - e3;
+        wire [SK_V_W-1:0] v0 = cfg_conv1 ? e0 : e0 - e2;
+        wire [SK_V_W-1:0] v1 = cfg_conv1 ? e1 : e1 + e2;
+        wire [SK_V_W-1:0] v2 = cfg_conv1 ? e2 : e2 - e1;
+        wire [SK_V_W-1:0] v3 = cfg_conv1 ? e3 : e1 - e3;
 
         assign v_next[(a*WIN+0)*SK_VB_DW+j*SK_VE_W+:SK_VE_W] = {^v0, v0};
         assign v_next[(a*WIN+1)*SK_VB_DW+j*SK_VE_W+:SK_VE_W] = {^v1, v1};

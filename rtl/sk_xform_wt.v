@@ -4,6 +4,7 @@
 module sk_xform_wt (
     clk,
     rst,
+    cfg_conv1,
     wx_valid,
     wx_row,
     wt_rd_data,
@@ -20,6 +21,7 @@ module sk_xform_wt (
   // Filter geometry and intermediate widths
   localparam integer TAPS = 3;
   localparam integer FILT_BYTES = TAPS * TAPS;
+  localparam integer W1_BYTES = SK_NCOL;  // 1x1 weights of one input channel
   localparam integer WIN = 4;
   localparam integer EDGE_W = SK_D_W + 1;  // g0 + g2
   localparam integer COL_W = SK_D_W + 2;  // 2G g
@@ -33,6 +35,8 @@ module sk_xform_wt (
 
   input wire clk;
   input wire rst;
+
+  input wire cfg_conv1;
 
   input wire wx_valid;
   input wire [2:0] wx_row;
@@ -81,9 +85,14 @@ module sk_xform_wt (
       .data(row)
   );
 
+  // A 1x1 row holds weight co in byte co of codeword 0
+  wire [W1_BYTES*SK_D_W-1:0] row_1x1 = row[W1_BYTES*SK_D_W-1:0];
+
   // =========================================================================
   // U = (2G) g (2G)^T, one filter per output channel
   // =========================================================================
+  // A 1x1 weight takes the tap 0 registers of its filter through stages 1 to
+  // 3, unscaled, and is copied to all 16 positions at stage 4.
   reg [SK_NCOL*TAPS*EDGE_W-1:0] edge_reg;
   reg [SK_NCOL*TAPS*SK_D_W-1:0] top_reg;
   reg [SK_NCOL*TAPS*SK_D_W-1:0] mid_reg;
@@ -108,10 +117,11 @@ module sk_xform_wt (
         wire signed [SK_D_W-1:0] g1 = row[(co*FILT_BYTES+TAPS+s)*SK_D_W+:SK_D_W];
         wire signed [SK_D_W-1:0] g2 = row[(co*FILT_BYTES+2*TAPS+s)*SK_D_W+:SK_D_W];
         wire signed [EDGE_W-1:0] outer = {g0[SK_D_W-1], g0} + {g2[SK_D_W-1], g2};
+        wire signed [SK_D_W-1:0] top = ((s == 0) && cfg_conv1) ? row_1x1[co*SK_D_W+:SK_D_W] : g0;
 
         always @(posedge clk) begin
           edge_reg[(co*TAPS+s)*EDGE_W+:EDGE_W] <= outer;
-          top_reg[(co*TAPS+s)*SK_D_W+:SK_D_W]  <= g0;
+          top_reg[(co*TAPS+s)*SK_D_W+:SK_D_W]  <= top;
           mid_reg[(co*TAPS+s)*SK_D_W+:SK_D_W]  <= g1;
           bot_reg[(co*TAPS+s)*SK_D_W+:SK_D_W]  <= g2;
         end
@@ -123,7 +133,8 @@ module sk_xform_wt (
         wire signed [SK_D_W-1:0] g0 = top_reg[(co*TAPS+s)*SK_D_W+:SK_D_W];
         wire signed [SK_D_W-1:0] g1 = mid_reg[(co*TAPS+s)*SK_D_W+:SK_D_W];
         wire signed [SK_D_W-1:0] g2 = bot_reg[(co*TAPS+s)*SK_D_W+:SK_D_W];
-        wire signed [ COL_W-1:0] t0 = {{2{g0[SK_D_W-1]}}, g0} <<< 1;
+        wire signed [ COL_W-1:0] g0_ext = {{2{g0[SK_D_W-1]}}, g0};
+        wire signed [ COL_W-1:0] t0 = ((s == 0) && cfg_conv1) ? g0_ext : g0_ext <<< 1;
         wire signed [ COL_W-1:0] t1 = {outer[EDGE_W-1], outer} + {{2{g1[SK_D_W-1]}}, g1};
         wire signed [ COL_W-1:0] t2 = {outer[EDGE_W-1], outer} - {{2{g1[SK_D_W-1]}}, g1};
         wire signed [ COL_W-1:0] t3 = {{2{g2[SK_D_W-1]}}, g2} <<< 1;
@@ -161,12 +172,14 @@ module sk_xform_wt (
         wire signed [ SK_U_W-1:0] u1 = {outer[CEDGE_W-1], outer} + {{2{t1[COL_W-1]}}, t1};
         wire signed [ SK_U_W-1:0] u2 = {outer[CEDGE_W-1], outer} - {{2{t1[COL_W-1]}}, t1};
         wire signed [ SK_U_W-1:0] u3 = {t2[COL_W-1], t2} <<< 1;
+        wire signed [  COL_W-1:0] w = left_reg[(co*WIN+0)*COL_W+:COL_W];
+        wire signed [ SK_U_W-1:0] w_ext = {{(SK_U_W - COL_W) {w[COL_W-1]}}, w};
 
         always @(posedge clk) begin
-          u_reg[((i*WIN+0)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= u0;
-          u_reg[((i*WIN+1)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= u1;
-          u_reg[((i*WIN+2)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= u2;
-          u_reg[((i*WIN+3)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= u3;
+          u_reg[((i*WIN+0)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= cfg_conv1 ? w_ext : u0;
+          u_reg[((i*WIN+1)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= cfg_conv1 ? w_ext : u1;
+          u_reg[((i*WIN+2)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= cfg_conv1 ? w_ext : u2;
+          u_reg[((i*WIN+3)*SK_NCOL+co)*SK_U_W+:SK_U_W] <= cfg_conv1 ? w_ext : u3;
         end
       end
     end
@@ -178,7 +191,9 @@ module sk_xform_wt (
   // Checksum weights: transform of the sum of the eight raw filters
   // =========================================================================
   // This path starts again from the raw row and shares no register with the
-  // U path, so a fault on either side breaks the lane relation.
+  // U path, so a fault on either side breaks the lane relation. The 1x1
+  // checksum weight is the sum of the row's 8 weights, formed in the tap 0
+  // registers and copied to all 16 positions at stage 4.
 
   reg [FILT_BYTES*4*PAIR_W-1:0] pair_reg;
   reg [FILT_BYTES*TSUM_W-1:0] tap_sum_reg;
@@ -189,8 +204,10 @@ module sk_xform_wt (
     for (t = 0; t < FILT_BYTES; t = t + 1) begin : g_tap
       // Stage 1: filter pairs
       for (co = 0; co < SK_NCOL; co = co + 2) begin : g_pair
-        wire signed [SK_D_W-1:0] ga = row[(co*FILT_BYTES+t)*SK_D_W+:SK_D_W];
-        wire signed [SK_D_W-1:0] gb = row[((co+1)*FILT_BYTES+t)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] ga = ((t == 0) && cfg_conv1) ?
+            row_1x1[co*SK_D_W+:SK_D_W] : row[(co*FILT_BYTES+t)*SK_D_W+:SK_D_W];
+        wire signed [SK_D_W-1:0] gb = ((t == 0) && cfg_conv1) ?
+            row_1x1[(co+1)*SK_D_W+:SK_D_W] : row[((co+1)*FILT_BYTES+t)*SK_D_W+:SK_D_W];
 
         always @(posedge clk) begin
           pair_reg[(t*4+co/2)*PAIR_W+:PAIR_W] <= {ga[SK_D_W-1], ga} + {gb[SK_D_W-1], gb};
@@ -216,9 +233,11 @@ module sk_xform_wt (
       wire signed [TSUM_W-1:0] g1 = tap_sum_reg[(TAPS+s)*TSUM_W+:TSUM_W];
       wire signed [TSUM_W-1:0] g2 = tap_sum_reg[(2*TAPS+s)*TSUM_W+:TSUM_W];
       wire signed [CS_EDGE_W-1:0] outer = {g0[TSUM_W-1], g0} + {g2[TSUM_W-1], g2};
+      wire signed [CS_COL_W-1:0] g0_ext = {{2{g0[TSUM_W-1]}}, g0};
 
       always @(posedge clk) begin
-        cs_col_reg[(0*TAPS+s)*CS_COL_W+:CS_COL_W] <= {{2{g0[TSUM_W-1]}}, g0} <<< 1;
+        cs_col_reg[(0*TAPS+s)*CS_COL_W+:CS_COL_W] <=
+            ((s == 0) && cfg_conv1) ? g0_ext : g0_ext <<< 1;
         cs_col_reg[(1*TAPS+s)*CS_COL_W+:CS_COL_W] <=
             {outer[CS_EDGE_W-1], outer} + {{2{g1[TSUM_W-1]}}, g1};
         cs_col_reg[(2*TAPS+s)*CS_COL_W+:CS_COL_W] <=
@@ -241,12 +260,14 @@ module sk_xform_wt (
           {{(SK_UC_W - CS_CEDGE_W) {outer[CS_CEDGE_W-1]}}, outer} -
           {{(SK_UC_W - CS_COL_W) {t1[CS_COL_W-1]}}, t1};
       wire signed [SK_UC_W-1:0] u3 = {{(SK_UC_W - CS_COL_W) {t2[CS_COL_W-1]}}, t2} <<< 1;
+      wire signed [CS_COL_W-1:0] w = cs_col_reg[0*CS_COL_W+:CS_COL_W];
+      wire signed [SK_UC_W-1:0] w_ext = {{(SK_UC_W - CS_COL_W) {w[CS_COL_W-1]}}, w};
 
       always @(posedge clk) begin
-        uc_reg[(i*WIN+0)*SK_UC_W+:SK_UC_W] <= u0;
-        uc_reg[(i*WIN+1)*SK_UC_W+:SK_UC_W] <= u1;
-        uc_reg[(i*WIN+2)*SK_UC_W+:SK_UC_W] <= u2;
-        uc_reg[(i*WIN+3)*SK_UC_W+:SK_UC_W] <= u3;
+        uc_reg[(i*WIN+0)*SK_UC_W+:SK_UC_W] <= cfg_conv1 ? w_ext : u0;
+        uc_reg[(i*WIN+1)*SK_UC_W+:SK_UC_W] <= cfg_conv1 ? w_ext : u1;
+        uc_reg[(i*WIN+2)*SK_UC_W+:SK_UC_W] <= cfg_conv1 ? w_ext : u2;
+        uc_reg[(i*WIN+3)*SK_UC_W+:SK_UC_W] <= cfg_conv1 ? w_ext : u3;
       end
     end
   endgenerate

@@ -9,9 +9,12 @@ module tb_xform;
   localparam int VB_WORDS = 1 << SK_VB_AW;
   localparam int CMD_TIMEOUT = 400;
   localparam int N_LAYERS = 60;
+  localparam int N_CONV1_LAYERS = 60;
+  localparam int N_MIXED_LAYERS = 20;
   localparam int CMDS_PER_LAYER = 6;
   localparam int N_RESETS = 8;
   localparam int N_FAULTS = 160;
+  localparam int N_WT_FAULTS = 80;
 
   // Region shapes: tiles wide, tiles high, bank columns, largest CB
   localparam int SHAPES = 5;
@@ -19,6 +22,8 @@ module tb_xform;
   localparam int SHAPE_TH[SHAPES] = '{8, 4, 4, 2, 2};
   localparam int SHAPE_COLS[SHAPES] = '{5, 5, 3, 3, 2};
   localparam int SHAPE_CB[SHAPES] = '{40, 68, 113, 170, 256};
+  localparam int SHAPE1_COLS[SHAPES] = '{8, 8, 4, 4, 2};
+  localparam int SHAPE1_CB[SHAPES] = '{16, 32, 64, 128, 256};
 
   // Fault targets
   typedef enum int {
@@ -30,8 +35,22 @@ module tb_xform;
     F_PATCH_SUM,
     F_SIGN,
     F_MASK,
+    F_SUM_MASK,
     F_COUNT
   } fault_t;
+
+  // Weight transform registers, U side then checksum side
+  typedef enum int {
+    W_TOP,
+    W_COL,
+    W_LEFT,
+    W_U,
+    W_PAIR,
+    W_TAP_SUM,
+    W_CS_COL,
+    W_UC,
+    W_COUNT
+  } wt_fault_t;
 
   // =========================================================================
   // Clock, reset and DUT
@@ -42,10 +61,11 @@ module tb_xform;
   always #1 clk = ~clk;
 
   logic cfg_pad;
+  logic cfg_conv1;
   logic [SK_DIM_W-1:0] cfg_h;
   logic [SK_DIM_W-1:0] cfg_w;
   logic [SK_CB_W-1:0] cfg_cb;
-  logic [2:0] cfg_bank_cols;
+  logic [3:0] cfg_bank_cols;
 
   logic vf_valid = 1'b0;
   wire vf_ready;
@@ -120,6 +140,7 @@ module tb_xform;
       .clk            (clk),
       .rst            (rst),
       .cfg_pad        (cfg_pad),
+      .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
       .cfg_w          (cfg_w),
       .cfg_cb         (cfg_cb),
@@ -235,12 +256,33 @@ module tb_xform;
   int slot_hist[8];
   bit tag_hist[8];
 
+  int conv1_windows;
+  int conv1_split_windows;
+
   always @(posedge clk) begin
     cycle++;
     accepted_q <= vf_valid & vf_ready & ~rst;
     if (!rst) begin
       if (vf_valid && vf_ready) accept_cycle = cycle;
       reads += longint'($countones(act_rd_en));
+
+      // A 1x1 window reads every bank at one address
+      if (cfg_conv1 && (|act_rd_en)) begin
+        int first = -1;
+        bit split = 1'b0;
+        for (int k = 0; k < SK_ACT_BANKS; k++) begin
+          if (act_rd_en[k]) begin
+            int addr = int'(act_rd_addr[k*SK_ACT_AW+:SK_ACT_AW]);
+            if (first < 0) first = addr;
+            else if (addr != first) split = 1'b1;
+          end
+        end
+        conv1_windows++;
+        if (split) begin
+          conv1_split_windows++;
+          check(0, "1x1 window read at more than one bank address");
+        end
+      end
       read_hist[cycle%8] = |act_rd_en;
       slot_hist[cycle%8] = int'(act_rd_slot);
       tag_hist[cycle%8] = act_rd_tag;
@@ -331,7 +373,9 @@ module tb_xform;
   // =========================================================================
   // Layer and command
   // =========================================================================
+  bit wx_hold = 1'b0;
   int lay_pad;
+  int lay_conv1;
   int lay_h;
   int lay_w;
   int lay_cb;
@@ -356,15 +400,35 @@ module tb_xform;
   int edge_left;
   int edge_right;
   int shape_seen  [SHAPES];
+  int conv1_edge_bottom;
+  int conv1_edge_right;
+  int conv1_rot_seen[4];
+  int conv1_shape_seen[SHAPES];
 
   function automatic int rand_range(input int lo, input int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  task automatic gen_layer();
+  function automatic int shape_cols(input int shape);
+    return (lay_conv1 != 0) ? SHAPE1_COLS[shape] : SHAPE_COLS[shape];
+  endfunction
+
+  function automatic int shape_cb(input int shape);
+    return (lay_conv1 != 0) ? SHAPE1_CB[shape] : SHAPE_CB[shape];
+  endfunction
+
+  // Patch origin of a tile: (2 t - pad) for 3x3, 4 t for 1x1
+  function automatic int patch_origin(input int tile);
+    return (lay_conv1 != 0) ? 4 * tile : 2 * tile - lay_pad;
+  endfunction
+
+  // A layer of the given kind: 0 for 3x3, 1 for 1x1, 2 for either
+  task automatic gen_layer(input int kind);
     int cb_max;
+    int min_dim;
     int allowed[$];
-    lay_pad = rand_range(0, 1);
+    lay_conv1 = (kind == 2) ? rand_range(0, 1) : kind;
+    lay_pad = (lay_conv1 != 0) ? 0 : rand_range(0, 1);
     case (rand_range(
         0, 3
     ))
@@ -374,27 +438,38 @@ module tb_xform;
       default: lay_cb = rand_range(41, SK_CB_MAX);
     endcase
     for (int s = 0; s < SHAPES; s++) begin
-      if (lay_cb <= SHAPE_CB[s]) allowed.push_back(s);
+      if (lay_cb <= shape_cb(s)) allowed.push_back(s);
     end
     lay_shape = allowed[rand_range(0, allowed.size()-1)];
+    min_dim = (lay_pad != 0 || lay_conv1 != 0) ? 1 : 3;
     cb_max = rand_range(0, 3);
     if (cb_max == 0) begin
-      lay_h = rand_range((lay_pad != 0) ? 1 : 3, 300);
-      lay_w = rand_range((lay_pad != 0) ? 1 : 3, 300);
+      lay_h = rand_range(min_dim, 300);
+      lay_w = rand_range(min_dim, 300);
     end else begin
-      lay_h = rand_range((lay_pad != 0) ? 1 : 3, 24);
-      lay_w = rand_range((lay_pad != 0) ? 1 : 3, 24);
+      lay_h = rand_range(min_dim, 24);
+      lay_w = rand_range(min_dim, 24);
     end
-    lay_ty = (((lay_pad != 0) ? lay_h : lay_h - 2) + 1) / 2;
-    lay_tx = (((lay_pad != 0) ? lay_w : lay_w - 2) + 1) / 2;
-    shape_seen[lay_shape]++;
+    if (lay_conv1 != 0) begin
+      lay_ty = (lay_h + 3) / 4;
+      lay_tx = (lay_w + 3) / 4;
+      conv1_shape_seen[lay_shape]++;
+    end else begin
+      lay_ty = (((lay_pad != 0) ? lay_h : lay_h - 2) + 1) / 2;
+      lay_tx = (((lay_pad != 0) ? lay_w : lay_w - 2) + 1) / 2;
+      shape_seen[lay_shape]++;
+    end
 
-    @(negedge clk);
+    // The layer kind is held for a job, so no weight row may straddle the change
+    wx_hold = 1'b1;
+    repeat (SK_WX_LAT + 1) @(negedge clk);
     cfg_pad = lay_pad[0];
+    cfg_conv1 = lay_conv1[0];
     cfg_h = SK_DIM_W'(lay_h);
     cfg_w = SK_DIM_W'(lay_w);
     cfg_cb = SK_CB_W'(lay_cb);
-    cfg_bank_cols = 3'(SHAPE_COLS[lay_shape]);
+    cfg_bank_cols = 4'(shape_cols(lay_shape));
+    wx_hold = 1'b0;
   endtask
 
   function automatic int pick_region(input int count);
@@ -483,10 +558,10 @@ module tb_xform;
     int addr;
     logic [SK_ACT_DW-1:0] word;
     if (y < 0 || y >= lay_h || x < 0 || x >= lay_w) return 0;
-    ly   = y - (2 * c.reg_ty0 - lay_pad);
-    lx   = x - (2 * c.reg_tx0 - lay_pad);
+    ly   = y - patch_origin(c.reg_ty0);
+    lx   = x - patch_origin(c.reg_tx0);
     bank = 4 * (ly % 4) + ((lx + cb) % 4);
-    addr = ((ly / 4) * SHAPE_COLS[lay_shape] + lx / 4) * lay_cb + cb;
+    addr = ((ly / 4) * shape_cols(lay_shape) + lx / 4) * lay_cb + cb;
     if (addr >= BANK_WORDS || ly < 0 || lx < 0) begin
       $display("FAIL: testbench region out of range (%0d, %0d)", ly, lx);
       n_fail++;
@@ -500,13 +575,14 @@ module tb_xform;
                                     output int d[4][4]);
     for (int a = 0; a < 4; a++) begin
       for (int b = 0; b < 4; b++) begin
-        d[a][b] = ref_pixel(c, 2 * c.ty[slot] - lay_pad + a, 2 * c.tx[slot] - lay_pad + b,
+        d[a][b] = ref_pixel(c, patch_origin(c.ty[slot]) + a, patch_origin(c.tx[slot]) + b,
                             c.cb0 + cbl, j);
       end
     end
   endfunction
 
-  // B^T d B for every channel, packed as the V buffer word
+  // B^T d B for every channel, or the pixels themselves for 1x1, packed as
+  // the V buffer word
   function automatic logic [SK_NARR*SK_VB_DW-1:0] ref_vword(input vcmd_t c, input int cbl,
                                                             input int slot);
     logic [SK_NARR*SK_VB_DW-1:0] word;
@@ -517,8 +593,12 @@ module tb_xform;
         for (int k = 0; k < 4; k++) begin
           int v = 0;
           logic [SK_V_W-1:0] v_bits;
-          for (int a = 0; a < 4; a++) begin
-            for (int b = 0; b < 4; b++) v += bt(i, a) * d[a][b] * bt(k, b);
+          if (lay_conv1 != 0) begin
+            v = d[i][k];
+          end else begin
+            for (int a = 0; a < 4; a++) begin
+              for (int b = 0; b < 4; b++) v += bt(i, a) * d[a][b] * bt(k, b);
+            end
           end
           if (v > 512 || v < -512) $display("FAIL: reference V out of range");
           v_bits = SK_V_W'(v);
@@ -534,7 +614,9 @@ module tb_xform;
     int sum = 0;
     ref_patch(c, cbl, slot, j, d);
     for (int a = 0; a < 4; a++) begin
-      for (int b = 0; b < 4; b++) sum += sgn(a) * sgn(b) * d[a][b];
+      for (int b = 0; b < 4; b++) begin
+        sum += (lay_conv1 != 0) ? d[a][b] : sgn(a) * sgn(b) * d[a][b];
+      end
     end
     return sum;
   endfunction
@@ -551,8 +633,8 @@ module tb_xform;
   function automatic int ref_reads(input vcmd_t c);
     int count = 0;
     for (int s = 0; s < c.ntiles; s++) begin
-      int y0 = 2 * c.ty[s] - lay_pad;
-      int x0 = 2 * c.tx[s] - lay_pad;
+      int y0 = patch_origin(c.ty[s]);
+      int x0 = patch_origin(c.tx[s]);
       int inside_rows = 0;
       int inside_cols = 0;
       for (int a = 0; a < 4; a++) begin
@@ -560,10 +642,20 @@ module tb_xform;
         if (x0 + a >= 0 && x0 + a < lay_w) inside_cols++;
       end
       count += inside_rows * inside_cols;
-      if (y0 < 0) edge_top++;
-      if (y0 + 3 >= lay_h) edge_bottom++;
-      if (x0 < 0) edge_left++;
-      if (x0 + 3 >= lay_w) edge_right++;
+      if (lay_conv1 != 0) begin
+        if (y0 + 3 >= lay_h) conv1_edge_bottom++;
+        if (x0 + 3 >= lay_w) conv1_edge_right++;
+      end else begin
+        if (y0 < 0) edge_top++;
+        if (y0 + 3 >= lay_h) edge_bottom++;
+        if (x0 < 0) edge_left++;
+        if (x0 + 3 >= lay_w) edge_right++;
+      end
+    end
+
+    // The bank rotation of a 1x1 window is its cb modulo 4
+    if (lay_conv1 != 0 && c.ntiles != 0) begin
+      for (int n = 0; n < c.ncb; n++) conv1_rot_seen[(c.cb0+n)%4]++;
     end
     return count * c.ncb;
   endfunction
@@ -700,8 +792,12 @@ module tb_xform;
   bit wx_enable = 1'b0;
   bit wx_force = 1'b0;
   int rows_checked = 0;
+  int conv1_rows_checked = 0;
 
-  function automatic logic [SK_WT_DW-1:0] rand_row();
+  // A 1x1 row holds its weights in codeword 0. The other codewords are zero
+  // in a layer, and carry noise here a quarter of the time to show that they
+  // are ignored.
+  function automatic logic [SK_WT_DW-1:0] rand_row(input bit conv1);
     logic [SK_WT_DW-1:0] row;
     int style = rand_range(0, 3);
     for (int n = 0; n < SK_WT_DW / SK_D_W; n++) begin
@@ -711,34 +807,48 @@ module tb_xform;
       if (style == 2 || (style == 0 && pick == 1)) value = 8'h7f;
       row[n*SK_D_W+:SK_D_W] = value;
     end
+    if (conv1 && rand_range(0, 3) != 0) row[SK_WT_DW-1:SK_WT_LANE_DW] = '0;
     return row;
   endfunction
 
   always @(negedge clk) begin
-    if (wx_enable || wx_force) begin
+    if (wx_force || (wx_enable && !wx_hold)) begin
       wx_valid <= wx_force || (rand_range(0, 3) != 0);
       wx_row <= 3'($urandom);
-      wt_rd_data <= rand_row();
+      wt_rd_data <= rand_row(cfg_conv1);
     end else begin
       wx_valid   <= 1'b0;
-      wt_rd_data <= rand_row();
+      wt_rd_data <= rand_row(cfg_conv1);
     end
   end
 
   typedef struct {
     bit valid;
+    bit conv1;
+    int fault;  // wt_fault_t of a flip in this row, or -1
     logic [2:0] row;
     logic [SK_WT_DW-1:0] data;
   } wx_rec_t;
 
   wx_rec_t wx_hist[SK_WX_LAT];
+  int wt_fault_outcome[W_COUNT][2];  // faulted side changed, unchanged
 
-  function automatic void check_wrow(input wx_rec_t rec);
+  // Reference U and checksum weights of one row
+  function automatic void ref_wrow(input wx_rec_t rec, output int u[16][SK_NCOL],
+                                   output int uc[16]);
     int g[SK_NCOL][3][3];
     int gsum[3][3];
-    int u[16];
-    bit ok = (wrow_idx == rec.row);
-    string detail = ok ? "" : ": wrong index";
+    int w[16];
+    if (rec.conv1) begin
+      int total = 0;
+      for (int co = 0; co < SK_NCOL; co++) begin
+        int weight = int'($signed(rec.data[co*SK_D_W+:SK_D_W]));
+        total += weight;
+        for (int p = 0; p < 16; p++) u[p][co] = weight;
+      end
+      for (int p = 0; p < 16; p++) uc[p] = total;
+      return;
+    end
     for (int r = 0; r < 3; r++) begin
       for (int s = 0; s < 3; s++) begin
         gsum[r][s] = 0;
@@ -749,25 +859,57 @@ module tb_xform;
       end
     end
     for (int co = 0; co < SK_NCOL; co++) begin
-      wino_weight(g[co], u);
-      for (int p = 0; p < 16; p++) begin
+      wino_weight(g[co], w);
+      for (int p = 0; p < 16; p++) u[p][co] = w[p];
+    end
+    wino_weight(gsum, uc);
+  endfunction
+
+  function automatic void check_wrow(input wx_rec_t rec);
+    int u[16][SK_NCOL];
+    int uc[16];
+    bit u_ok = 1'b1;
+    bit uc_ok = 1'b1;
+    bit idx_ok = (wrow_idx == rec.row);
+    string kind = rec.conv1 ? "1x1 weight row" : "weight row";
+    string detail = "";
+    ref_wrow(rec, u, uc);
+    for (int p = 0; p < 16; p++) begin
+      for (int co = 0; co < SK_NCOL; co++) begin
         int got = int'($signed(wrow_u[(p*SK_NCOL+co)*SK_U_W+:SK_U_W]));
-        if (got != u[p] && ok) begin
-          detail = $sformatf(": U position %0d column %0d is %0d, expected %0d", p, co, got, u[p]);
-          ok = 0;
+        if (got != u[p][co] && u_ok) begin
+          detail = $sformatf(": U position %0d column %0d is %0d, expected %0d", p, co, got,
+                             u[p][co]);
+          u_ok = 0;
         end
       end
     end
-    wino_weight(gsum, u);
     for (int p = 0; p < 16; p++) begin
       int got = int'($signed(wrow_uc[p*SK_UC_W+:SK_UC_W]));
-      if (got != u[p] && ok) begin
-        detail = $sformatf(": checksum weight %0d is %0d, expected %0d", p, got, u[p]);
-        ok = 0;
+      if (got != uc[p] && uc_ok) begin
+        if (u_ok) begin
+          detail = $sformatf(": checksum weight %0d is %0d, expected %0d", p, got, uc[p]);
+        end
+        uc_ok = 0;
       end
     end
-    check(ok, $sformatf("weight row %0d%s", rec.row, detail));
+
+    // A flip on one side must leave the other side intact
+    if (rec.fault < 0) begin
+      check(idx_ok && u_ok && uc_ok, $sformatf("%s %0d%s%s", kind, rec.row, detail,
+                                                idx_ok ? "" : ": wrong index"));
+    end else begin
+      wt_fault_t target = wt_fault_t'(rec.fault);
+      bit u_side = (rec.fault < int'(W_PAIR));
+      bit hit_ok = u_side ? u_ok : uc_ok;
+      bit other_ok = u_side ? uc_ok : u_ok;
+      check(idx_ok && other_ok, $sformatf("%s: flip %s changed the other side", kind,
+                                          target.name()));
+      if (rec.conv1) check(!hit_ok, $sformatf("1x1 flip %s changed its own side", target.name()));
+      wt_fault_outcome[rec.fault][hit_ok ? 1 : 0]++;
+    end
     rows_checked++;
+    if (rec.conv1) conv1_rows_checked++;
   endfunction
 
   always @(posedge clk) begin
@@ -781,6 +923,8 @@ module tb_xform;
     end
     for (int n = SK_WX_LAT - 1; n > 0; n--) wx_hist[n] = wx_hist[n-1];
     wx_hist[0].valid = wx_valid & ~rst;
+    wx_hist[0].conv1 = cfg_conv1;
+    wx_hist[0].fault = -1;
     wx_hist[0].row   = wx_row;
     wx_hist[0].data  = wt_rd_data;
     if (rst) begin
@@ -788,10 +932,72 @@ module tb_xform;
     end
   end
 
+  // Flip one bit of a weight transform register while it holds a valid row.
+  // In a 1x1 layer only the registers that carry the 1x1 weights are hit.
+  task automatic inject_wt(input wt_fault_t target);
+    localparam int TAPS = 3;
+    localparam int WIN = 4;
+    localparam int COL_W = SK_D_W + 2;
+    localparam int PAIR_W = SK_D_W + 1;
+    localparam int TSUM_W = SK_D_W + 3;
+    localparam int CS_COL_W = TSUM_W + 2;
+    int stage;
+    int co = rand_range(0, SK_NCOL - 1);
+    bit used = (cfg_conv1 != 0);
+    case (target)
+      W_TOP, W_PAIR: stage = 1;
+      W_COL, W_TAP_SUM: stage = 2;
+      W_LEFT, W_CS_COL: stage = 3;
+      default: stage = 4;
+    endcase
+    @(negedge clk);
+    while (!wx_hist[stage-1].valid) @(negedge clk);
+    case (target)
+      W_TOP: begin
+        int n = (co * TAPS + (used ? 0 : rand_range(0, TAPS - 1))) * SK_D_W +
+            rand_range(0, SK_D_W - 1);
+        dut.u_wt.top_reg[n] = ~dut.u_wt.top_reg[n];
+      end
+      W_COL: begin
+        int entry = used ? 0 : rand_range(0, WIN * TAPS - 1);
+        int n = (co * WIN * TAPS + entry) * COL_W + rand_range(0, COL_W - 1);
+        dut.u_wt.col_reg[n] = ~dut.u_wt.col_reg[n];
+      end
+      W_LEFT: begin
+        int n = (co * WIN + (used ? 0 : rand_range(0, WIN - 1))) * COL_W +
+            rand_range(0, COL_W - 1);
+        dut.u_wt.left_reg[n] = ~dut.u_wt.left_reg[n];
+      end
+      W_U: begin
+        int n = rand_range(0, SK_NARR * SK_NCOL * SK_U_W - 1);
+        dut.u_wt.u_reg[n] = ~dut.u_wt.u_reg[n];
+      end
+      W_PAIR: begin
+        int n = ((used ? 0 : rand_range(0, 8)) * 4 + co / 2) * PAIR_W + rand_range(0, PAIR_W - 1);
+        dut.u_wt.pair_reg[n] = ~dut.u_wt.pair_reg[n];
+      end
+      W_TAP_SUM: begin
+        int n = (used ? 0 : rand_range(0, 8)) * TSUM_W + rand_range(0, TSUM_W - 1);
+        dut.u_wt.tap_sum_reg[n] = ~dut.u_wt.tap_sum_reg[n];
+      end
+      W_CS_COL: begin
+        int n = (used ? 0 : rand_range(0, WIN * TAPS - 1)) * CS_COL_W +
+            rand_range(0, CS_COL_W - 1);
+        dut.u_wt.cs_col_reg[n] = ~dut.u_wt.cs_col_reg[n];
+      end
+      default: begin
+        int n = rand_range(0, SK_NARR * SK_UC_W - 1);
+        dut.u_wt.uc_reg[n] = ~dut.u_wt.uc_reg[n];
+      end
+    endcase
+    wx_hist[stage-1].fault = int'(target);
+    repeat (SK_WX_LAT + 1) @(negedge clk);
+  endtask
+
   // =========================================================================
   // Fault injection
   // =========================================================================
-  int fault_outcome[F_COUNT][3];  // reported, unchanged, changed silently
+  int fault_outcome[2][F_COUNT][3];  // by layer kind: reported, unchanged, changed silently
 
   // Flip one bit of the chosen register while it holds a valid window, and
   // return that window's position
@@ -839,6 +1045,10 @@ module tb_xform;
       F_SIGN: begin
         bit_index = rand_range(0, SK_ACT_BANKS - 1);
         dut.u_in.ret_sum_neg_reg[bit_index] = ~dut.u_in.ret_sum_neg_reg[bit_index];
+      end
+      F_SUM_MASK: begin
+        bit_index = rand_range(0, SK_ACT_BANKS - 1);
+        dut.u_in.ret_sum_en_reg[bit_index] = ~dut.u_in.ret_sum_en_reg[bit_index];
       end
       default: begin
         bit_index = rand_range(0, SK_ACT_BANKS - 1);
@@ -901,6 +1111,16 @@ module tb_xform;
         check(err_slot.size() == 1 && err_slot[0] == slot && err_syndrome[0] != 0, $sformatf(
               "fault %s reported once for slot %0d", target.name(), slot));
       end
+      F_SUM_MASK: begin
+        bit detected = (err_slot.size() == 1) && (err_slot[0] == slot);
+        check(bad_words == 0, $sformatf("fault %s leaves V intact", target.name()));
+        check(detected || err_slot.size() == 0, $sformatf(
+              "fault %s reported at most once, for slot %0d (%0d)",
+              target.name(),
+              slot,
+              err_slot.size()
+              ));
+      end
       default: begin
         bit detected = (err_slot.size() == 1) && (err_slot[0] == slot) && (bad_words == 1);
         bit unchanged = (err_slot.size() == 0) && (bad_words == 0);
@@ -915,9 +1135,9 @@ module tb_xform;
 
     check(late_errors == 0, "fault reported no later than vf_done");
 
-    if (err_slot.size() != 0) fault_outcome[target][0]++;
-    else if (bad_words == 0) fault_outcome[target][1]++;
-    else fault_outcome[target][2]++;
+    if (err_slot.size() != 0) fault_outcome[lay_conv1][target][0]++;
+    else if (bad_words == 0) fault_outcome[lay_conv1][target][1]++;
+    else fault_outcome[lay_conv1][target][2]++;
   endtask
 
   // =========================================================================
@@ -976,17 +1196,18 @@ module tb_xform;
     scramble_cmd();
     fill_banks();
     cfg_pad = 1'b0;
+    cfg_conv1 = 1'b0;
     cfg_h = 13'd8;
     cfg_w = 13'd8;
     cfg_cb = 9'd1;
-    cfg_bank_cols = 3'd2;
+    cfg_bank_cols = 4'd2;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     wx_enable = 1'b1;
 
-    // Clean fills against the reference
-    for (int l = 0; l < N_LAYERS; l++) begin
-      gen_layer();
+    // Clean fills against the reference: 3x3, 1x1, then both in turn
+    for (int l = 0; l < N_LAYERS + N_CONV1_LAYERS + N_MIXED_LAYERS; l++) begin
+      gen_layer((l < N_LAYERS) ? 0 : (l < N_LAYERS + N_CONV1_LAYERS) ? 1 : 2);
       for (int n = 0; n < CMDS_PER_LAYER; n++) begin
         gen_cmd(c);
         run_clean_cmd(c);
@@ -1017,29 +1238,59 @@ module tb_xform;
           ));
     for (int s = 0; s < SHAPES; s++) begin
       check(shape_seen[s] > 0, $sformatf("region shape %0d used", s));
+      check(conv1_shape_seen[s] > 0, $sformatf("1x1 region shape %0d used", s));
     end
+    check(conv1_edge_bottom > 0 && conv1_edge_right > 0, $sformatf(
+          "1x1 windows past the bottom (%0d) and right (%0d) edges",
+          conv1_edge_bottom,
+          conv1_edge_right
+          ));
+    for (int r = 0; r < 4; r++) begin
+      check(conv1_rot_seen[r] > 0, $sformatf("1x1 bank rotation %0d used", r));
+    end
+    check(conv1_windows > 0 && conv1_split_windows == 0, $sformatf(
+          "1x1 windows read at one address: %0d of %0d",
+          conv1_windows - conv1_split_windows,
+          conv1_windows
+          ));
 
     // Resets in mid-traffic
     for (int n = 0; n < N_RESETS; n++) run_reset_test();
 
-    // Bit flips in the input transform pipeline
+    // Bit flips in the input transform pipeline, 3x3 and 1x1 layers in turn
     for (int n = 0; n < N_FAULTS; n++) begin
-      if (n % 10 == 0) gen_layer();
+      if (n % 10 == 0) gen_layer((n / 10) % 2);
       gen_cmd(c);
       run_fault_cmd(c, fault_t'(n % int'(F_COUNT)));
+    end
+
+    // Bit flips in the weight transform
+    for (int n = 0; n < N_WT_FAULTS; n++) begin
+      if (n % int'(W_COUNT) == 0) gen_layer((n / int'(W_COUNT)) % 2);
+      inject_wt(wt_fault_t'(n % int'(W_COUNT)));
     end
 
     wx_enable = 1'b0;
     repeat (8) @(negedge clk);
     check(rows_checked > 1000, $sformatf("weight rows checked: %0d", rows_checked));
+    check(conv1_rows_checked > 500, $sformatf("1x1 weight rows checked: %0d", conv1_rows_checked
+          ));
 
     $display("V fill: accept to vf_done takes %0d cycles plus one per window", fill_latency);
-    $display("Fault outcomes (reported, V unchanged, V changed without report):");
+    $display("Fault outcomes, 3x3 then 1x1 (reported, V unchanged, V changed without report):");
     for (int t = 0; t < int'(F_COUNT); t++) begin
       automatic fault_t f = fault_t'(t);
-      $display("  %-13s %4d %4d %4d", f.name(), fault_outcome[t][0], fault_outcome[t][1],
-               fault_outcome[t][2]);
+      $display("  %-13s %4d %4d %4d   %4d %4d %4d", f.name(), fault_outcome[0][t][0],
+               fault_outcome[0][t][1], fault_outcome[0][t][2], fault_outcome[1][t][0],
+               fault_outcome[1][t][1], fault_outcome[1][t][2]);
     end
+    $display("Weight transform flips (flipped side changed, unchanged; other side always intact):");
+    for (int t = 0; t < int'(W_COUNT); t++) begin
+      automatic wt_fault_t f = wt_fault_t'(t);
+      $display("  %-13s %4d %4d", f.name(), wt_fault_outcome[t][0], wt_fault_outcome[t][1]);
+    end
+    $display("1x1 windows past the bottom edge %0d, past the right edge %0d", conv1_edge_bottom,
+             conv1_edge_right);
     $display("Edges with padding: top %0d, bottom %0d, left %0d, right %0d", edge_top, edge_bottom,
              edge_left, edge_right);
     $display("%0d passed, %0d failed", n_pass, n_fail);
