@@ -59,7 +59,9 @@ dv/unit/xform                          V fill against a reference transform, pad
                                        and weight rows in every region shape and
                                        bank rotation, with pixels past the bottom
                                        and right edges, each window read at one
-                                       address. A flip on either side of the
+                                       address. Flips in the tile select, window
+                                       and rotation registers reported as address
+                                       failures. A flip on either side of the
                                        weight transform leaves the other intact
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and

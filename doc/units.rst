@@ -355,6 +355,14 @@ cb)                             compared at the last write with
                                 ``vf_ntiles`` x ``vf_ncb``, kept per V half
                                 when the command is taken, and a V write
                                 into a half with no chunk in flight fails
+Tile select (cb, tile offset    Parity formed with the registers, checked
+and patch origin)               as the window rows and columns are formed,
+                                the failure carried to the bank requests
+Window rows and columns         Parity formed with the registers, checked
+(enables and offsets)           as the bank requests are formed
+Window rotation                 Parity formed with the rotation, carried
+                                with it to the window unmux and checked
+                                there
 Activation read request (bank   Parity per bank formed with the request,
 enable and address)             checked as it is presented to the bank
 Activation read half            An inverted copy carried with the window,
@@ -375,8 +383,14 @@ The checks of the input transform apply to 1x1 fills unchanged.
 A failure is reported with kind 7 (address or tag parity). The input
 transform reports with source 22 and a syndrome that holds the failing bank
 requests in bits 15:0, the V write parity in bit 16, the V write count in
-bit 17, the command parity in bit 18 and the read half in bit 19. A bad
-command is reported once per chunk. Two V fills can be in flight, so every
+bit 17, the command parity in bit 18, the read half in bit 19, the tile
+select and window rows and columns in bit 20 and the window rotation in bit
+21. A failure of the tile select or window stages is reported with the slot
+of its window, in the cycle a bank request failure of that window would be.
+The rotation is checked on its own because the 1x1 sum check adds every
+pixel of the window with weight +1, so it cannot see pixels exchanged
+between arrays. A bad command is reported once per chunk. Two V fills can be
+in flight, so every
 report of the input transform, and the slot of every activation read, carries
 the V half of its fill as a tag (``xf_err_tag``, ``act_rd_tag``). The
 sequencer charges the older fill in flight when the tag equals the V half of
@@ -393,12 +407,6 @@ the V fill and the drain to finish. The input transform's window loops
 therefore also end at slot 7 and cb 7, and the drain loop at slot 7 and kb
 7, whatever counts they hold. A V fill with a count of 0 or above 8 issues
 at most 64 windows and is reported by the command check.
-
-The window and bank stages of the input transform ahead of the read request
-(tile select, window rows and columns) form the address by arithmetic and
-carry no parity. A flip there moves a whole window consistently for the
-transform and its sum check, and is not seen. It is listed as a known
-issue.
 
 4 Interfaces
 ============

@@ -68,7 +68,8 @@ module sk_xform_in (
   localparam [SUM_W-1:0] NEG_FIX = 6;
 
   // Pipeline stages, counted from the issue counters
-  localparam integer ST_GRID = 2;
+  localparam integer ST_TILE = 1;
+  localparam integer ST_GRID = ST_TILE + 1;
   localparam integer ST_REQ = ST_GRID + 1;
   localparam integer ST_RET = ST_REQ + 2;
   localparam integer ST_WR = SK_VF_WR_LAT - 1;
@@ -310,14 +311,25 @@ module sk_xform_in (
   wire [SK_COORD_W-1:0] patch_x_next = cfg_conv1 ?
       {{(SK_COORD_W - SK_TILE_W - 2) {1'b0}}, tile_x, 2'b00} :
       {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_x, 1'b0} - pad_coord;
+  wire [SK_CB_W-1:0] tile_cb_next = cb0_reg + {{(SK_CB_W - CBL_W) {1'b0}}, cb_local_reg};
+  wire [TILE_OFF_W-1:0] tile_dy_next = tile_y[TILE_OFF_W-1:0] - region_ty0_reg;
+  wire [TILE_OFF_W-1:0] tile_dx_next = tile_x[TILE_OFF_W-1:0] - region_tx0_reg;
+
+  // Parity of the stage, checked as stage 2 reads it
+  reg tile_par_reg;
 
   always @(posedge clk) begin
-    tile_cb_reg <= cb0_reg + {{(SK_CB_W - CBL_W) {1'b0}}, cb_local_reg};
-    tile_dy_reg <= tile_y[TILE_OFF_W-1:0] - region_ty0_reg;
-    tile_dx_reg <= tile_x[TILE_OFF_W-1:0] - region_tx0_reg;
-    patch_y_reg <= patch_y_next;
-    patch_x_reg <= patch_x_next;
+    tile_cb_reg  <= tile_cb_next;
+    tile_dy_reg  <= tile_dy_next;
+    tile_dx_reg  <= tile_dx_next;
+    patch_y_reg  <= patch_y_next;
+    patch_x_reg  <= patch_x_next;
+    tile_par_reg <= ^{tile_cb_next, tile_dy_next, tile_dx_next, patch_y_next, patch_x_next};
   end
+
+  wire tile_par_fail = ^{
+    tile_par_reg, tile_cb_reg, tile_dy_reg, tile_dx_reg, patch_y_reg, patch_x_reg
+  };
 
   // =========================================================================
   // Stage 2: window rows and columns
@@ -364,14 +376,29 @@ module sk_xform_in (
     end
   endgenerate
 
+  wire [1:0] rot_y_next = {tile_dy_reg[0] & ~cfg_conv1, 1'b0};
+  wire [1:0] rot_x_next = {tile_dx_reg[0] & ~cfg_conv1, 1'b0} + tile_cb_reg[1:0];
+
+  // The grid parity is checked as the bank requests are formed. The rotation
+  // parity travels with the rotation to the window unmux, because a 1x1 sum
+  // check cannot see pixels moved within a window.
+  reg grid_par_reg;
+  reg grid_rot_par_reg;
+
   always @(posedge clk) begin
     grid_row_ok_reg  <= row_ok_next;
     grid_col_ok_reg  <= col_ok_next;
     grid_row_off_reg <= row_off_next;
     grid_col_off_reg <= col_off_next;
-    grid_rot_y_reg   <= {tile_dy_reg[0] & ~cfg_conv1, 1'b0};
-    grid_rot_x_reg   <= {tile_dx_reg[0] & ~cfg_conv1, 1'b0} + tile_cb_reg[1:0];
+    grid_rot_y_reg   <= rot_y_next;
+    grid_rot_x_reg   <= rot_x_next;
+    grid_par_reg     <= ^{row_ok_next, col_ok_next, row_off_next, col_off_next};
+    grid_rot_par_reg <= ^{rot_y_next, rot_x_next};
   end
+
+  wire grid_par_fail = ^{
+    grid_par_reg, grid_row_ok_reg, grid_col_ok_reg, grid_row_off_reg, grid_col_off_reg
+  };
 
   // =========================================================================
   // Stage 3: bank requests
@@ -384,6 +411,7 @@ module sk_xform_in (
   reg [SK_ACT_BANKS-1:0] req_sum_neg_reg;
   reg [1:0] req_rot_y_reg;
   reg [1:0] req_rot_x_reg;
+  reg req_rot_par_reg;
 
   wire [SK_ACT_BANKS-1:0] bank_inside_next;
   wire [SK_ACT_BANKS-1:0] bank_en_next;
@@ -433,6 +461,7 @@ module sk_xform_in (
     req_sum_neg_reg <= bank_neg_next;
     req_rot_y_reg   <= grid_rot_y_reg;
     req_rot_x_reg   <= grid_rot_x_reg;
+    req_rot_par_reg <= grid_rot_par_reg;
   end
 
   assign act_rd_en   = act_rd_en_reg;
@@ -453,11 +482,13 @@ module sk_xform_in (
   reg [SK_ACT_BANKS-1:0] wait_sum_neg_reg;
   reg [1:0] wait_rot_y_reg;
   reg [1:0] wait_rot_x_reg;
+  reg wait_rot_par_reg;
   reg [SK_ACT_BANKS-1:0] ret_xf_en_reg;
   reg [SK_ACT_BANKS-1:0] ret_sum_en_reg;
   reg [SK_ACT_BANKS-1:0] ret_sum_neg_reg;
   reg [1:0] ret_rot_y_reg;
   reg [1:0] ret_rot_x_reg;
+  reg ret_rot_par_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -477,9 +508,11 @@ module sk_xform_in (
     wait_sum_neg_reg <= req_sum_neg_reg;
     wait_rot_y_reg   <= req_rot_y_reg;
     wait_rot_x_reg   <= req_rot_x_reg;
+    wait_rot_par_reg <= req_rot_par_reg;
     ret_sum_neg_reg  <= wait_sum_neg_reg;
     ret_rot_y_reg    <= wait_rot_y_reg;
     ret_rot_x_reg    <= wait_rot_x_reg;
+    ret_rot_par_reg  <= wait_rot_par_reg;
   end
 
   // =========================================================================
@@ -694,6 +727,12 @@ module sk_xform_in (
   // parity, and the V writes of a chunk are counted against its window count
   // to catch a disturbed issue counter. Two fills can be in flight, one per
   // V half, so the chunk state and the expected count are kept per half.
+  reg tile_fail_reg;
+  reg grid_fail_reg;
+  reg win_fail_reg;
+  reg rot_fail_reg;
+  reg [SK_SLOT_W-1:0] rot_fail_slot_reg;
+  reg rot_fail_tag_reg;
   reg [SK_ACT_BANKS-1:0] req_fail_reg;
   reg req_half_fail_reg;
   reg [SK_SLOT_W-1:0] req_fail_slot_reg;
@@ -714,6 +753,7 @@ module sk_xform_in (
   wire v_last_write = vb_wr_en & last_pipe_reg[ST_WR];
   wire req_half_fail = valid_pipe_reg[ST_REQ] &
       (act_half_pipe_reg[ST_REQ] == act_half_par_pipe_reg[ST_REQ]);
+  wire rot_fail = valid_pipe_reg[ST_RET] & (^{ret_rot_par_reg, ret_rot_y_reg, ret_rot_x_reg});
 
   // A chunk is in flight from its command to its last V write
   generate
@@ -759,8 +799,21 @@ module sk_xform_in (
   // A bad command stays bad, so it is reported once per command
   wire cmd_fail = chunk_live_reg[v_dest_reg] & (cmd_par != cmd_par_reg) & ~cmd_seen_reg;
 
+  // A window stage failure follows its window to the bank requests
   always @(posedge clk) begin
     if (rst) begin
+      tile_fail_reg <= 1'b0;
+      grid_fail_reg <= 1'b0;
+    end else begin
+      tile_fail_reg <= valid_pipe_reg[ST_TILE] & tile_par_fail;
+      grid_fail_reg <= tile_fail_reg | (valid_pipe_reg[ST_GRID] & grid_par_fail);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      win_fail_reg      <= 1'b0;
+      rot_fail_reg      <= 1'b0;
       req_fail_reg      <= {SK_ACT_BANKS{1'b0}};
       req_half_fail_reg <= 1'b0;
       v_addr_fail_reg   <= 1'b0;
@@ -768,6 +821,8 @@ module sk_xform_in (
       cmd_fail_reg      <= 1'b0;
       cmd_seen_reg      <= 1'b0;
     end else begin
+      win_fail_reg      <= grid_fail_reg;
+      rot_fail_reg      <= rot_fail;
       req_fail_reg      <= bank_par_fail & {SK_ACT_BANKS{valid_pipe_reg[ST_REQ]}};
       req_half_fail_reg <= req_half_fail;
       v_addr_fail_reg   <= v_addr_fail;
@@ -779,15 +834,17 @@ module sk_xform_in (
 
   always @(posedge clk) begin
     req_fail_slot_reg <= slot_pipe_reg[ST_REQ*SK_SLOT_W-1-:SK_SLOT_W];
+    rot_fail_slot_reg <= slot_pipe_reg[ST_RET*SK_SLOT_W-1-:SK_SLOT_W];
+    rot_fail_tag_reg  <= v_half_pipe_reg[ST_RET];
     req_fail_tag_reg  <= v_half_pipe_reg[ST_REQ];
     v_fail_slot_reg   <= slot_pipe_reg[ST_WR*SK_SLOT_W-1-:SK_SLOT_W];
     v_fail_tag_reg    <= wr_tag;
     cmd_fail_tag_reg  <= v_dest_reg;
   end
 
-  wire req_any_fail = (|req_fail_reg) | req_half_fail_reg;
+  wire req_any_fail = (|req_fail_reg) | req_half_fail_reg | win_fail_reg;
   wire v_any_fail = v_addr_fail_reg | v_count_fail_reg;
-  wire addr_fail = req_any_fail | v_any_fail | cmd_fail_reg;
+  wire addr_fail = req_any_fail | rot_fail_reg | v_any_fail | cmd_fail_reg;
 
   // =========================================================================
   // Stage 11: compare, report and done
@@ -796,7 +853,8 @@ module sk_xform_in (
   // same cycle, and both charge the pass of the fill named by the tag, the V
   // half of the fill. The address syndrome holds the failing read requests
   // in bits 15:0, the V write parity in bit 16, the V write count in bit 17,
-  // the command parity in bit 18 and the read half in bit 19.
+  // the command parity in bit 18, the read half in bit 19, the window stages
+  // in bit 20 and the window rotation in bit 21.
   reg vf_done_reg;
   reg xf_err_valid_reg;
   reg [SK_KIND_W-1:0] xf_err_kind_reg;
@@ -831,11 +889,19 @@ module sk_xform_in (
       xf_err_valid_reg <= (valid_pipe_reg[ST_VSUM] & mismatch) | addr_fail;
       if (addr_fail) begin
         xf_err_kind_reg <= SK_KIND_ADDR;
-        xf_err_slot_reg <= req_any_fail ? req_fail_slot_reg : v_fail_slot_reg;
-        xf_err_tag_reg <= req_any_fail ? req_fail_tag_reg :
+        xf_err_slot_reg <= req_any_fail ? req_fail_slot_reg :
+            rot_fail_reg ? rot_fail_slot_reg : v_fail_slot_reg;
+        xf_err_tag_reg <= req_any_fail ? req_fail_tag_reg : rot_fail_reg ? rot_fail_tag_reg :
             v_any_fail ? v_fail_tag_reg : cmd_fail_tag_reg;
         xf_err_syndrome_reg <= {
-          12'd0, req_half_fail_reg, cmd_fail_reg, v_count_fail_reg, v_addr_fail_reg, req_fail_reg
+          10'd0,
+          rot_fail_reg,
+          win_fail_reg,
+          req_half_fail_reg,
+          cmd_fail_reg,
+          v_count_fail_reg,
+          v_addr_fail_reg,
+          req_fail_reg
         };
       end else begin
         xf_err_kind_reg     <= SK_KIND_IN_SUM;

@@ -13,7 +13,7 @@ module tb_xform;
   localparam int N_MIXED_LAYERS = 20;
   localparam int CMDS_PER_LAYER = 6;
   localparam int N_RESETS = 8;
-  localparam int N_FAULTS = 160;
+  localparam int N_FAULTS = 240;
   localparam int N_WT_FAULTS = 80;
 
   // Region shapes: tiles wide, tiles high, bank columns, largest CB
@@ -36,6 +36,9 @@ module tb_xform;
     F_SIGN,
     F_MASK,
     F_SUM_MASK,
+    F_TILE,
+    F_GRID,
+    F_ROT,
     F_COUNT
   } fault_t;
 
@@ -238,6 +241,7 @@ module tb_xform;
   logic [SK_NARR*SK_VB_DW-1:0] vbuf[2][VB_WORDS];
   int vbuf_writes[2][VB_WORDS];
   int err_slot[$];
+  int err_kind[$];
   int err_syndrome[$];
   int done_count;
   int late_errors;
@@ -285,7 +289,7 @@ module tb_xform;
       end
       read_hist[cycle%8] = |act_rd_en;
       slot_hist[cycle%8] = int'(act_rd_slot);
-      tag_hist[cycle%8] = act_rd_tag;
+      tag_hist[cycle%8]  = act_rd_tag;
       if (vb_wr_en && read_hist[(cycle-5)%8]) begin
         check(slot_hist[(cycle-3)%8] == int'(vb_wr_addr[SK_SLOT_W-1:0]), $sformatf(
               "act_rd_slot %0d with the read data of the window of slot %0d",
@@ -307,6 +311,7 @@ module tb_xform;
       end
       if (xf_err_valid) begin
         err_slot.push_back(int'(xf_err_slot));
+        err_kind.push_back(int'(xf_err_kind));
         err_syndrome.push_back(int'($signed(xf_err_syndrome)));
         if (done_count != 0) late_errors++;
       end
@@ -325,6 +330,7 @@ module tb_xform;
       for (int n = 0; n < VB_WORDS; n++) vbuf_writes[h][n] = 0;
     end
     err_slot.delete();
+    err_kind.delete();
     err_syndrome.delete();
     done_count = 0;
     late_errors = 0;
@@ -399,7 +405,7 @@ module tb_xform;
   int edge_bottom;
   int edge_left;
   int edge_right;
-  int shape_seen  [SHAPES];
+  int shape_seen[SHAPES];
   int conv1_edge_bottom;
   int conv1_edge_right;
   int conv1_rot_seen[4];
@@ -426,9 +432,9 @@ module tb_xform;
   task automatic gen_layer(input int kind);
     int cb_max;
     int min_dim;
-    int allowed[$];
+    int allowed [$];
     lay_conv1 = (kind == 2) ? rand_range(0, 1) : kind;
-    lay_pad = (lay_conv1 != 0) ? 0 : rand_range(0, 1);
+    lay_pad   = (lay_conv1 != 0) ? 0 : rand_range(0, 1);
     case (rand_range(
         0, 3
     ))
@@ -878,8 +884,8 @@ module tb_xform;
       for (int co = 0; co < SK_NCOL; co++) begin
         int got = int'($signed(wrow_u[(p*SK_NCOL+co)*SK_U_W+:SK_U_W]));
         if (got != u[p][co] && u_ok) begin
-          detail = $sformatf(": U position %0d column %0d is %0d, expected %0d", p, co, got,
-                             u[p][co]);
+          detail =
+              $sformatf(": U position %0d column %0d is %0d, expected %0d", p, co, got, u[p][co]);
           u_ok = 0;
         end
       end
@@ -896,17 +902,17 @@ module tb_xform;
 
     // A flip on one side must leave the other side intact
     if (rec.fault < 0) begin
-      check(idx_ok && u_ok && uc_ok, $sformatf("%s %0d%s%s", kind, rec.row, detail,
-                                                idx_ok ? "" : ": wrong index"));
+      check(idx_ok && u_ok && uc_ok, $sformatf(
+            "%s %0d%s%s", kind, rec.row, detail, idx_ok ? "" : ": wrong index"));
     end else begin
       wt_fault_t target = wt_fault_t'(rec.fault);
       bit u_side = (rec.fault < int'(W_PAIR));
       bit hit_ok = u_side ? u_ok : uc_ok;
       bit other_ok = u_side ? uc_ok : u_ok;
-      check(idx_ok && other_ok, $sformatf("%s: flip %s changed the other side", kind,
-                                          target.name()));
+      check(idx_ok && other_ok, $sformatf("%s: flip %s changed the other side", kind, target.name()
+            ));
       if (rec.conv1) check(!hit_ok, $sformatf("1x1 flip %s changed its own side", target.name()));
-      wt_fault_outcome[rec.fault][hit_ok ? 1 : 0]++;
+      wt_fault_outcome[rec.fault][hit_ok?1 : 0]++;
     end
     rows_checked++;
     if (rec.conv1) conv1_rows_checked++;
@@ -954,8 +960,11 @@ module tb_xform;
     while (!wx_hist[stage-1].valid) @(negedge clk);
     case (target)
       W_TOP: begin
-        int n = (co * TAPS + (used ? 0 : rand_range(0, TAPS - 1))) * SK_D_W +
-            rand_range(0, SK_D_W - 1);
+        int n = (co * TAPS + (used ? 0 : rand_range(
+            0, TAPS - 1
+        ))) * SK_D_W + rand_range(
+            0, SK_D_W - 1
+        );
         dut.u_wt.top_reg[n] = ~dut.u_wt.top_reg[n];
       end
       W_COL: begin
@@ -964,8 +973,7 @@ module tb_xform;
         dut.u_wt.col_reg[n] = ~dut.u_wt.col_reg[n];
       end
       W_LEFT: begin
-        int n = (co * WIN + (used ? 0 : rand_range(0, WIN - 1))) * COL_W +
-            rand_range(0, COL_W - 1);
+        int n = (co * WIN + (used ? 0 : rand_range(0, WIN - 1))) * COL_W + rand_range(0, COL_W - 1);
         dut.u_wt.left_reg[n] = ~dut.u_wt.left_reg[n];
       end
       W_U: begin
@@ -981,8 +989,7 @@ module tb_xform;
         dut.u_wt.tap_sum_reg[n] = ~dut.u_wt.tap_sum_reg[n];
       end
       W_CS_COL: begin
-        int n = (used ? 0 : rand_range(0, WIN * TAPS - 1)) * CS_COL_W +
-            rand_range(0, CS_COL_W - 1);
+        int n = (used ? 0 : rand_range(0, WIN * TAPS - 1)) * CS_COL_W + rand_range(0, CS_COL_W - 1);
         dut.u_wt.cs_col_reg[n] = ~dut.u_wt.cs_col_reg[n];
       end
       default: begin
@@ -1000,13 +1007,18 @@ module tb_xform;
   int fault_outcome[2][F_COUNT][3];  // by layer kind: reported, unchanged, changed silently
 
   // Flip one bit of the chosen register while it holds a valid window, and
-  // return that window's position
+  // return that window's position. rot_flip tells whether a window rotation
+  // register was hit.
   task automatic inject(input fault_t target, input int delay, output int slot, output int cbl,
-                        output int channel);
+                        output int channel, output bit rot_flip);
     int stage;
     int bit_index;
     int j = rand_range(0, SK_NROW - 1);
+    rot_flip = 1'b0;
     case (target)
+      F_TILE: stage = 1;
+      F_GRID: stage = 2;
+      F_ROT: stage = rand_range(2, 5);
       F_WINDOW, F_PATCH_QUAD: stage = 6;
       F_ROWS, F_PATCH_SUM: stage = 7;
       F_VALUE, F_PARITY: stage = 8;
@@ -1050,6 +1062,65 @@ module tb_xform;
         bit_index = rand_range(0, SK_ACT_BANKS - 1);
         dut.u_in.ret_sum_en_reg[bit_index] = ~dut.u_in.ret_sum_en_reg[bit_index];
       end
+      F_TILE: begin
+        bit_index = rand_range(0, SK_CB_W + 6 + 2 * SK_COORD_W - 1);
+        if (bit_index < SK_CB_W) begin
+          dut.u_in.tile_cb_reg[bit_index] = ~dut.u_in.tile_cb_reg[bit_index];
+        end else if (bit_index < SK_CB_W + 3) begin
+          bit_index -= SK_CB_W;
+          dut.u_in.tile_dy_reg[bit_index] = ~dut.u_in.tile_dy_reg[bit_index];
+        end else if (bit_index < SK_CB_W + 6) begin
+          bit_index -= SK_CB_W + 3;
+          dut.u_in.tile_dx_reg[bit_index] = ~dut.u_in.tile_dx_reg[bit_index];
+        end else if (bit_index < SK_CB_W + 6 + SK_COORD_W) begin
+          bit_index -= SK_CB_W + 6;
+          dut.u_in.patch_y_reg[bit_index] = ~dut.u_in.patch_y_reg[bit_index];
+        end else begin
+          bit_index -= SK_CB_W + 6 + SK_COORD_W;
+          dut.u_in.patch_x_reg[bit_index] = ~dut.u_in.patch_x_reg[bit_index];
+        end
+      end
+      F_GRID: begin
+        bit_index = rand_range(0, 8 + 8 * SK_ACT_AW - 1);
+        if (bit_index < 4) begin
+          dut.u_in.grid_row_ok_reg[bit_index] = ~dut.u_in.grid_row_ok_reg[bit_index];
+        end else if (bit_index < 8) begin
+          bit_index -= 4;
+          dut.u_in.grid_col_ok_reg[bit_index] = ~dut.u_in.grid_col_ok_reg[bit_index];
+        end else if (bit_index < 8 + 4 * SK_ACT_AW) begin
+          bit_index -= 8;
+          dut.u_in.grid_row_off_reg[bit_index] = ~dut.u_in.grid_row_off_reg[bit_index];
+        end else begin
+          bit_index -= 8 + 4 * SK_ACT_AW;
+          dut.u_in.grid_col_off_reg[bit_index] = ~dut.u_in.grid_col_off_reg[bit_index];
+        end
+      end
+      F_ROT: begin
+        bit_index = rand_range(0, 3);
+        rot_flip  = 1'b1;
+        case (stage)
+          2: begin
+            if (bit_index < 2)
+              dut.u_in.grid_rot_y_reg[bit_index] = ~dut.u_in.grid_rot_y_reg[bit_index];
+            else dut.u_in.grid_rot_x_reg[bit_index-2] = ~dut.u_in.grid_rot_x_reg[bit_index-2];
+          end
+          3: begin
+            if (bit_index < 2)
+              dut.u_in.req_rot_y_reg[bit_index] = ~dut.u_in.req_rot_y_reg[bit_index];
+            else dut.u_in.req_rot_x_reg[bit_index-2] = ~dut.u_in.req_rot_x_reg[bit_index-2];
+          end
+          4: begin
+            if (bit_index < 2)
+              dut.u_in.wait_rot_y_reg[bit_index] = ~dut.u_in.wait_rot_y_reg[bit_index];
+            else dut.u_in.wait_rot_x_reg[bit_index-2] = ~dut.u_in.wait_rot_x_reg[bit_index-2];
+          end
+          default: begin
+            if (bit_index < 2)
+              dut.u_in.ret_rot_y_reg[bit_index] = ~dut.u_in.ret_rot_y_reg[bit_index];
+            else dut.u_in.ret_rot_x_reg[bit_index-2] = ~dut.u_in.ret_rot_x_reg[bit_index-2];
+          end
+        endcase
+      end
       default: begin
         bit_index = rand_range(0, SK_ACT_BANKS - 1);
         dut.u_in.ret_xf_en_reg[bit_index] = ~dut.u_in.ret_xf_en_reg[bit_index];
@@ -1064,13 +1135,14 @@ module tb_xform;
     int channel;
     int bad_words;
     int bad_parity = 0;
+    bit rot_flip;
     logic [SK_NARR*SK_VB_DW-1:0] got;
     logic [SK_NARR*SK_VB_DW-1:0] expect_word;
     clear_monitors();
     void'(ref_reads(c));
     issue_cmd(c, ok);
     check(ok, "command accepted");
-    inject(target, rand_range(0, c.ncb * c.ntiles), slot, cbl, channel);
+    inject(target, rand_range(0, c.ncb * c.ntiles), slot, cbl, channel, rot_flip);
     wait_done(ok);
     check(ok, "one vf_done");
     repeat (3) @(negedge clk);
@@ -1110,6 +1182,22 @@ module tb_xform;
         check(bad_words == 0, $sformatf("fault %s leaves V intact", target.name()));
         check(err_slot.size() == 1 && err_slot[0] == slot && err_syndrome[0] != 0, $sformatf(
               "fault %s reported once for slot %0d", target.name(), slot));
+      end
+      F_TILE, F_GRID, F_ROT: begin
+        // The window may move, so its V is not checked. The address check
+        // must report first, and a 3x3 sum check may follow it.
+        int flag = rot_flip ? 21 : 20;
+        bit ok = (err_slot.size() >= 1) && (err_slot.size() <= 2);
+        if (ok) begin
+          ok = (err_kind[0] == int'(SK_KIND_ADDR)) && (err_slot[0] == slot) &&
+              (err_syndrome[0] == (1 << flag));
+        end
+        check(ok, $sformatf(
+              "fault %s reported as a window stage failure for slot %0d (reports %0d)",
+              target.name(),
+              slot,
+              err_slot.size()
+              ));
       end
       F_SUM_MASK: begin
         bit detected = (err_slot.size() == 1) && (err_slot[0] == slot);
@@ -1273,8 +1361,7 @@ module tb_xform;
     wx_enable = 1'b0;
     repeat (8) @(negedge clk);
     check(rows_checked > 1000, $sformatf("weight rows checked: %0d", rows_checked));
-    check(conv1_rows_checked > 500, $sformatf("1x1 weight rows checked: %0d", conv1_rows_checked
-          ));
+    check(conv1_rows_checked > 500, $sformatf("1x1 weight rows checked: %0d", conv1_rows_checked));
 
     $display("V fill: accept to vf_done takes %0d cycles plus one per window", fill_latency);
     $display("Fault outcomes, 3x3 then 1x1 (reported, V unchanged, V changed without report):");
