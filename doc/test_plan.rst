@@ -390,60 +390,64 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 309 jobs and 656,602 cycles. 99.85% of them were
+design counted 2,000 flips in 313 jobs and 658,678 cycles. 99.90% of them were
 corrected, detected or harmless, against the target of 99%. Every detection was
-recovered by the retry, so no flip was detected and stopped. The run left 190
-flips in passes discarded or rerun for another flip and 84 RAM flips whose word
-was not read again out of the count, and it saw two corrections with no flipped
-word read, which were not traced further. The table gives the classes per site
+recovered by the retry, so no flip was detected and stopped. The run left 175
+flips in passes discarded or rerun for another flip and 81 RAM flips whose word
+was not read again out of the count, and it saw seven corrections with no
+flipped word read, which were not traced further. The table gives the classes per site
 class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                156          0         98        0        58       0
-PE product                     96          0         71        0        25       0
-PE V, column 0                 82          0         56        0        26       0
-PE V, columns 1-8             103          0         69        0        34       0
-PE active weight               99          0         57        0        42       0
-PE shadow weight               91          0         71        0        20       0
-PE valid and swap              56          0         16        0        40       0
-Checksum column                85          0         60        0        25       0
-Skew and weight delay          74          0         46        0        27       1
-Deskew                         54          0         36        0        18       0
-Accumulate stage               72          0         50        0        22       0
-Array checks                   38          0         37        0         1       0
-Input transform               147          0        119        0        27       1
-Input sum check                52          0         39        0        13       0
-Weight transform              106          0         46        0        60       0
-Output transform              110          0         46        0        63       1
-Output checks                  87          0         21        0        66       0
-Activation RAM                123        122          1        0         0       0
-V RAM                          72         72          0        0         0       0
-Weight RAM                     88         88          0        0         0       0
-Accumulator RAM               114        114          0        0         0       0
-Staging RAM                    95         95          0        0         0       0
-Total                       2,000        491        939        0       567       3
+PE partial sum                163          0        115        0        48       0
+PE product                    103          0         76        0        27       0
+PE V, column 0                 87          0         62        0        25       0
+PE V, columns 1-8             115          0         79        0        36       0
+PE active weight              102          0         55        0        47       0
+PE shadow weight               79          0         57        0        22       0
+PE valid and swap              61          0         16        0        45       0
+Checksum column                97          0         70        0        27       0
+Skew and weight delay          74          0         38        0        36       0
+Deskew                         68          0         48        0        20       0
+Accumulate stage               89          0         61        0        28       0
+Array checks                   29          0         25        0         4       0
+Input transform               117          0        100        0        17       0
+Input sum check                55          0         46        0         9       0
+Weight transform               97          0         47        0        49       1
+Output transform               97          0         34        0        62       1
+Output checks                  98          0         21        0        77       0
+Activation RAM                127        125          2        0         0       0
+V RAM                          76         76          0        0         0       0
+Weight RAM                     86         86          0        0         0       0
+Accumulator RAM                83         83          0        0         0       0
+Staging RAM                    97         97          0        0         0       0
+Total                       2,000        467        952        0       579       2
 ==========================  =====  =========  =========  =======  ========  ======
 
-The three misses are listed below with the layer and pass in which the flip
+The two misses are listed below with the layer and pass in which the flip
 fell.
 
 ==================================================  ===  =======  ===============  ==========================
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
 ==================================================  ===  =======  ===============  ==========================
-u_cluster array 4, skew row 4, swap_skew_reg        3    137,390  campaign_33, 4   26 output bytes wrong
-u_xform.u_in.grid_col_off_reg                       11   152,934  campaign_42, 11  4 output bytes wrong
-u_out.u_xform.tag_reg                               38   363,317  campaign_119, 7  2 output bytes wrong
+u_xform.u_wt.idx_pipe_reg                           6    127,132  campaign_28, 5   399 output bytes wrong
+u_out.u_xform.g_lane[4].q1_reg                      33   565,783  campaign_245, 6  1 output byte wrong
 ==================================================  ===  =======  ===============  ==========================
 
-The skew register delays the weight swap of one PE row. A flip makes the whole
-row, its checksum PE included, compute with the other weight bank for a block,
-so the lane relation holds while the row's results are wrong. The input
-transform's column offset moves a window alike for the transform and its sum
-check (known issue xform_window_stages). The output-transform tag carries a
-result to the wrong staging place after the checks (known issue
-drain_addresses).
+The weight transform's row index names the PE row that takes a weight row.
+A flip loads the row, its checksum weight included, into another PE row of
+every array, so the lane relation holds while the results are wrong (known
+issue wt_row_index). The flip of the output transform's quotient register is
+not yet traced. A run before the tile select, window and rotation registers
+of the input transform carried parity drew other sites and missed three
+flips: a weight-swap skew tag of a PE row, which makes the whole row, its
+checksum PE included, compute with the other weight bank for a block (known
+issue swap_skew), an input-transform column offset, which moved a window
+alike for the transform and its sum check and is now seen by the window
+parity (flips F_GRID in the transform unit testbench), and the output-transform tag, which carries a result to the wrong
+staging place after the checks (known issue drain_addresses).
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop

@@ -45,7 +45,7 @@ Measured results are filled in by the runs named beside them.
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 684, 307, 905 and 924 | `make test` (`retry_stages`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.85% (491 corrected, 939 detected and recovered, 567 harmless, 3 missed) | `make test` (`fault_campaign`) |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.90% (467 corrected, 952 detected and recovered, 579 harmless, 2 missed) | `make test` (`fault_campaign`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (10 unit rows killed, m02, m08 and m15 proved) and `make mutants` on m04 and m07; the other 14 top-level kills are from the first run |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
