@@ -65,7 +65,7 @@ known-issues list gives the cause of each figure below 85%.
 | sk_seq | 27,216 | 3,800 | 0 | +1,474 | +760 |
 | sk_dma | 70,979 | 11,380 | 0 | +1,635 | +932 |
 | sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
-| sk_xform | 62,929 | 10,617 | 0 | +1,562 | +656 |
+| sk_xform | 68,925 | 10,702 | 0 | +1,529 | +624 |
 | sk_out | 251,943 | 27,359 | 0 | +352 | +322 |
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
@@ -73,9 +73,9 @@ known-issues list gives the cause of each figure below 85%.
 No path fails, and the constraints hold no timing exception. The sk_seq,
 sk_dma and sk_acc_stage rows were measured on the present RTL
 (`make synth SYN_UNITS="sk_seq sk_dma sk_acc_stage"`), and the sk_xform row on
-the RTL just before the loop bounds of section 3.3 of the unit specification
-were added. The sk_regs, sk_spad, sk_out and sk_cluster rows were measured
-before tile-pass retry, the address and tag parity, the SECDED decode in the
+the RTL with 1x1 layers and the window parity (`make synth SYN_UNITS=sk_xform`).
+The sk_regs, sk_spad, sk_out and sk_cluster rows were measured before
+tile-pass retry, the address and tag parity, the SECDED decode in the
 readers and the weight streaming for deep layers were added, and have not
 been measured again, so the timing of the whole present design is not
 established.
