@@ -105,7 +105,14 @@ dv/unit/xform                          V fill against a reference transform, pad
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and
                                        firing on forced flips, the slot named with
-                                       every returned activation read
+                                       every returned activation read. 1x1 windows
+                                       and weight rows in every region shape and
+                                       bank rotation, with pixels past the bottom
+                                       and right edges, each window read at one
+                                       address. Flips in the tile select, window
+                                       and rotation registers reported as address
+                                       failures. A flip on either side of the
+                                       weight transform leaves the other intact
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column
@@ -506,15 +513,6 @@ Weight RAM                     87         87          0        0         0      
 Accumulator RAM                94         94          0        0         0       0
 Staging RAM                   128        128          0        0         0       0
 Total                       2,000        517        886        2       594       1
-==========================  =====  =========  =========  =======  ========  ======
-
-The two stopped flips fell in passes 0 and 1 of one job (campaign_279, a 7x14
-layer of 14 to 17 channels, pad 0): a flip of the input transform's
-``row_reg`` (bit 722) and one of a PE active weight of array 13. Each was
-logged, and the job ended with FAULT. Two transients in different passes
-should both be recovered, and the cause has not been traced (known issue
-campaign_stop). The miss is
-listed below with the layer and pass in which the flip fell.
 
 ==================================================  ===  =======  ===============  ==========================
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
