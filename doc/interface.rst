@@ -183,7 +183,7 @@ Register       Bits     Field
 BUILD          3:0      Weight formats supported, bit n set for format n (dense build
                         0x1, sparse build 0x3: sparse for 3x3, dense for 1x1)
 BUILD          7:4      Operations supported, bit n set for operation n (this
-                        version 0x3)
+                        version 0x7)
 BUILD          15:8     log2 of activation words per bank half (10)
 BUILD          23:16    log2 of weight rows per store half (9)
 BUILD          31:24    Number of arrays (16)
@@ -344,7 +344,7 @@ Order  Condition for failure                                                Stat
 5      IN_PIX_STRIDE below C, OUT_PIX_STRIDE below K, IN_ROW_STRIDE below   0x05
        W x IN_PIX_STRIDE, or OUT_ROW_STRIDE below Wo x OUT_PIX_STRIDE
 6      A layer within the limits that this version does not run (section    0x06
-       8)
+       8). No descriptor fails this check in this version
 =====  ===================================================================  ======
 
 The products in check 5 are exact. A pixel stride of 2^16 bytes or more is
@@ -503,7 +503,8 @@ never stop a job.
 A retry reads DRAM again only after a double error in a RAM that holds DRAM
 data. An activation double error rereads the 4 x 4 input patch of the tile
 whose window read the word, for every channel. A weight double error rereads
-the 576-byte (kb, cb) block that holds the failing row, and a parameter
+the (kb, cb) block that holds the failing row (576 bytes, or 64 for a 1x1
+layer), and a parameter
 double error the parameters of the pass's k-group. In a layer with C above
 512 the weight rows of every pass are read again by its rerun, so a weight
 double error there needs no refetch of its own.
@@ -578,16 +579,21 @@ number of 2x2 output tiles, ceil(Ho / 2) x ceil(Wo / 2), KB = ceil(K / 8) and CB
 ceil(C / 8), when no sub-block is partial. The 56 x 56 x 64 to 64 layer with pad
 1 has 784 tiles and 50,176 busy cycles.
 
+A 1x1 layer keeps the arrays busy for T x KB x CB cycles in the same way, with
+T the number of 4x4 output tiles, ceil(H / 4) x ceil(W / 4). Each array
+computes one pixel of a tile, so a 56 x 56 x 64 to 64 layer has 196 tiles and
+12,544 busy cycles.
+
 8 Limits of this version
 ========================
 
 The layer limits are H and W from 1 to 4,096 (at least 3 for OP 0), C from 1
-to 2,048 and K from 1 to 4,096. This version runs dense 3x3 layers over all of
-these limits. Descriptors for 1x1 layers end with status UNSUPPORTED, and the
-README lists this as a known issue.
+to 2,048 and K from 1 to 4,096. This version runs dense 3x3 and 1x1 layers
+over all of these limits.
 
-A 3x3 layer with C above 512 streams its weights once per pass, so each
-weight byte serves fewer multiplies and the job is bound by the weight fetch
-(about 72 bytes per busy cycle against the bus's 32). Such a layer runs at
-well under the utilization of a shallower one. The README gives measured
-figures.
+A layer with C above 512 streams its weights once per pass, so each weight
+byte serves fewer multiplies. A 3x3 layer is then bound by the weight fetch
+(about 72 bytes per busy cycle against the bus's 32) and runs at well under
+the utilization of a shallower one. The README gives measured figures. A 1x1
+layer needs 8 bytes per busy cycle, which the bus carries, and its weight
+rows are written into the store at the rate the arrays read them.

@@ -185,9 +185,9 @@ block) pair takes the arrays for exactly one cycle. Backpressure is on in every
 one of these tests except the rate tests, whose memory never stalls, as in
 dense_target.
 
-``one_layer`` runs a single packed layer whose H, W, C, K, pad and memory
-latencies come from plusargs (``+H= +W= +C= +K= +PAD= +RLAT= +WLAT=``, and
-``+BP=1`` for backpressure). It checks the output against the model and
+``one_layer`` runs a single packed layer whose H, W, C, K, pad, operation and
+memory latencies come from plusargs (``+H= +W= +C= +K= +PAD= +OP= +RLAT=
++WLAT=``, and ``+BP=1`` for backpressure). ``+OP=2`` runs a 1x1 layer. It checks the output against the model and
 prints the job and busy cycles. It is a measuring aid and is not part of
 ``make test``.
 

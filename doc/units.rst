@@ -116,6 +116,9 @@ Each weight block of a piece (576 bytes) serves the 8 cycles of one block on
 the arrays, while the bus carries 32 bytes per cycle. A streamed pass is
 therefore bound by the weight fetch at no more than 8 x 32 / 576 = 44% of the
 multipliers, and at half of that in 2X2 regions, whose passes hold 4 tiles.
+A 1x1 block is 64 bytes. Its 8 rows are written one per cycle, as fast as the
+arrays read them, so a streamed 1x1 pass loses only the setup and read
+latency of each piece.
 
 The parameters of a streamed layer stay with the k-group (one kb) and use the
 parameter half of the k-group's sequence, released when the last pass of the
@@ -172,6 +175,12 @@ The units treat a 1x1 layer as follows. ``cfg_conv1`` is high for OP 2.
 ==============  ===============================================================
 Unit            1x1 operation
 ==============  ===============================================================
+Sequencer       TY, TX, the region shape and ``cfg_bank_cols`` as above. A
+                region fill is 4 w x 4 h pixels at (4 ty0, 4 tx0). The V fill,
+                accumulate, drain and write-out commands keep their form, and
+                the drain's expected update count is CB. No command timing
+                assumes the drain's length. Error log entries name the tile
+                (ty, tx)
 Activation      ``af_rows`` and ``af_cols`` reach 32. A patch refetch rewrites
 fill            the tile's 4 x 4 pixels at (4 ty, 4 tx), local origin (4 (ty -
                 ty0), 4 (tx - tx0))
@@ -427,7 +436,7 @@ row bus ``wrow_u`` array p, column (output channel) j is at
 ``cfg_*`` are registered by the sequencer when it accepts a job and held until
 the next job. ``cfg_ho``, ``cfg_wo``, ``cfg_cb`` and ``cfg_bank_cols`` are
 derived (section 2). ``cfg_pad`` is 1 for OP 1, and ``cfg_conv1`` is 1 for OP 2
-(section 2.5).
+(section 2.5). ``cfg_bank_cols`` is 2 to 8 and 4 bits wide.
 
 4.3 Job (sk_regs and sk_seq)
 ----------------------------
@@ -454,7 +463,10 @@ reads and is only requested while no job runs.
 
 ``af_*`` fills activation half ``af_half`` with the patch whose origin is
 (``af_iy0``, ``af_ix0``) (signed) and whose size is ``af_rows`` x ``af_cols``
-pixels (at most 18 x 18). The DMA reads the pixels of the patch that lie in the
+pixels (at most 18 x 18 for a 3x3 layer and 32 x 32 for a 1x1 layer, so
+``af_rows``, ``af_cols``, ``af_ly0`` and ``af_lx0`` are 6 bits wide). A region
+fill covers the region's patch (sections 2.1 and 2.5) and is clipped by the
+DMA, not the sequencer. The DMA reads the pixels of the patch that lie in the
 input tensor, zero-fills channels C to 8 CB - 1, and writes every word (pixel,
 cb) through ``act_wr_*`` with the mapping of section 2.4, up to 16 words per
 cycle in distinct banks. ``af_done`` pulses when the last word has been
@@ -501,6 +513,14 @@ and not read. ``wf_done`` pulses when the last row and parameter word have
 been presented. The DMA runs one weight fill at a time, so each ``wf_done``
 belongs to the last fill taken. K-group fills go first when both kinds are
 ready.
+
+With ``cfg_conv1`` a block is 64 bytes, and the blocks of a fill start at
+WT_ADDR + (wf_kb0 x CB + wf_cb0) x 64. Row r then holds the 8 bytes of input
+channel ci in codeword 0, weight co in byte co, and zero data in codewords 1
+to 8, which the scratchpad encodes with valid check bits. The commands, row
+numbers, pieces and refetches are those of a 3x3 layer. The DMA writes one
+row per cycle, so a 1x1 fill takes 8 cycles per block while the bus delivers
+a block in 2.
 
 4.7 Write-out (sk_seq and sk_dma)
 ---------------------------------

@@ -28,6 +28,8 @@ localparam integer SK_KB_W = 10;  // KB: 0 to 512
 localparam integer SK_TILE_W = 12;  // tile index: 0 to 2,048
 localparam integer SK_STRIDE_W = 32;
 localparam integer SK_COORD_W = 14;  // signed pixel coordinate, -1 to 4,097
+localparam integer SK_PATCH_W = 6;  // activation patch size and local pixel, 0 to 32
+localparam integer SK_BCOL_W = 4;  // bank columns of a region, 2 to 8
 
 localparam integer SK_CB_MAX = 256;  // cbs of a layer, C up to 2,048
 localparam integer SK_CB_HALF = 64;  // cbs of one kb that fit a weight half
@@ -167,11 +169,11 @@ localparam [2:0] SK_KIND_ADDR = 3'd7;  // address or tag parity
 // Region shapes (tiles wide x tiles high)
 // ===========================================================================
 localparam integer SK_SHAPE_W = 3;
-localparam [2:0] SK_SHAPE_8X8 = 3'd0;  // 18 x 18 pixels, C8 <= 320
-localparam [2:0] SK_SHAPE_8X4 = 3'd1;  // 18 wide x 10 high, C8 <= 544
-localparam [2:0] SK_SHAPE_4X4 = 3'd2;  // 10 x 10, C8 <= 904
-localparam [2:0] SK_SHAPE_4X2 = 3'd3;  // 10 wide x 6 high, C8 <= 1,360
-localparam [2:0] SK_SHAPE_2X2 = 3'd4;  // 6 x 6, C8 <= 2,048
+localparam [2:0] SK_SHAPE_8X8 = 3'd0;  // 3x3: 18 x 18 pixels, CB <= 40; 1x1: 32 x 32, CB <= 16
+localparam [2:0] SK_SHAPE_8X4 = 3'd1;  // 3x3: 18 x 10, CB <= 68; 1x1: 32 x 16, CB <= 32
+localparam [2:0] SK_SHAPE_4X4 = 3'd2;  // 3x3: 10 x 10, CB <= 113; 1x1: 16 x 16, CB <= 64
+localparam [2:0] SK_SHAPE_4X2 = 3'd3;  // 3x3: 10 x 6, CB <= 170; 1x1: 16 x 8, CB <= 128
+localparam [2:0] SK_SHAPE_2X2 = 3'd4;  // 3x3: 6 x 6, CB <= 256; 1x1: 8 x 8, CB <= 256
 
 // ===========================================================================
 // Descriptor fields: bit positions in the 512-bit descriptor (word w, bit b

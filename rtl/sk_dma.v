@@ -41,6 +41,7 @@ module sk_dma (
     desc_rsp_valid,
     desc_rsp_data,
     desc_rsp_err,
+    cfg_conv1,
     cfg_c,
     cfg_k,
     cfg_cb,
@@ -158,6 +159,7 @@ module sk_dma (
   output wire desc_rsp_valid;
   output wire [SK_DESC_W-1:0] desc_rsp_data;
   output wire desc_rsp_err;
+  input wire cfg_conv1;
   input wire [SK_CH_W-1:0] cfg_c;
   input wire [SK_K_W-1:0] cfg_k;
   input wire [SK_CB_W-1:0] cfg_cb;
@@ -165,7 +167,7 @@ module sk_dma (
   input wire [SK_DIM_W-1:0] cfg_w;
   input wire [SK_DIM_W-1:0] cfg_ho;
   input wire [SK_DIM_W-1:0] cfg_wo;
-  input wire [2:0] cfg_bank_cols;
+  input wire [SK_BCOL_W-1:0] cfg_bank_cols;
   input wire [SK_ADDR_W-1:0] cfg_in_addr;
   input wire [SK_ADDR_W-1:0] cfg_out_addr;
   input wire [SK_ADDR_W-1:0] cfg_wt_addr;
@@ -179,10 +181,10 @@ module sk_dma (
   input wire af_half;
   input wire [SK_COORD_W-1:0] af_iy0;
   input wire [SK_COORD_W-1:0] af_ix0;
-  input wire [4:0] af_rows;
-  input wire [4:0] af_cols;
-  input wire [4:0] af_ly0;
-  input wire [4:0] af_lx0;
+  input wire [SK_PATCH_W-1:0] af_rows;
+  input wire [SK_PATCH_W-1:0] af_cols;
+  input wire [SK_PATCH_W-1:0] af_ly0;
+  input wire [SK_PATCH_W-1:0] af_lx0;
   output wire af_done;
   input wire wf_valid;
   output wire wf_ready;
@@ -405,6 +407,7 @@ module sk_dma (
       .rst         (rst),
       .flush       (abandon_rd),
       .drop        (wt_drop),
+      .cfg_conv1   (cfg_conv1),
       .cfg_k       (cfg_k),
       .cfg_cb      (cfg_cb),
       .cfg_wt_addr (cfg_wt_addr),

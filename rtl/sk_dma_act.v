@@ -42,7 +42,8 @@ module sk_dma_act (
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer RUN_W = 21;
+  localparam integer PW = SK_PATCH_W;
+  localparam integer RUN_W = 1 + 5 + 3 * PW;
   localparam integer BEATS_W = 16;
   localparam integer BYTES_W = 16;
 
@@ -62,7 +63,7 @@ module sk_dma_act (
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [SK_DIM_W-1:0] cfg_h;
   input wire [SK_DIM_W-1:0] cfg_w;
-  input wire [2:0] cfg_bank_cols;
+  input wire [SK_BCOL_W-1:0] cfg_bank_cols;
   input wire [SK_ADDR_W-1:0] cfg_in_addr;
   input wire [SK_STRIDE_W-1:0] cfg_in_ps;
   input wire [SK_STRIDE_W-1:0] cfg_in_rs;
@@ -71,10 +72,10 @@ module sk_dma_act (
   input wire af_half;
   input wire [SK_COORD_W-1:0] af_iy0;
   input wire [SK_COORD_W-1:0] af_ix0;
-  input wire [4:0] af_rows;
-  input wire [4:0] af_cols;
-  input wire [4:0] af_ly0;
-  input wire [4:0] af_lx0;
+  input wire [PW-1:0] af_rows;
+  input wire [PW-1:0] af_cols;
+  input wire [PW-1:0] af_ly0;
+  input wire [PW-1:0] af_lx0;
   output wire af_done;
   output wire req_valid;
   input wire req_ready;
@@ -97,10 +98,10 @@ module sk_dma_act (
   reg                   half_reg;
   reg  [SK_COORD_W-1:0] iy0_reg;
   reg  [SK_COORD_W-1:0] ix0_reg;
-  reg  [           4:0] rows_reg;
-  reg  [           4:0] cols_reg;
-  reg  [           4:0] ly0_reg;
-  reg  [           4:0] lx0_reg;
+  reg  [        PW-1:0] rows_reg;
+  reg  [        PW-1:0] cols_reg;
+  reg  [        PW-1:0] ly0_reg;
+  reg  [        PW-1:0] lx0_reg;
 
   // Per-job constants of the packer
   reg  [           5:0] grp_last_reg;
@@ -122,16 +123,18 @@ module sk_dma_act (
   reg  [       SW-1:0] x_first_reg;
   reg  [       SW-1:0] y_end_reg;
   reg  [       SW-1:0] x_end_reg;
-  reg  [          4:0] ly_first_reg;
-  reg  [          4:0] lx_first_reg;
-  reg  [          4:0] nrows_reg;
-  reg  [          4:0] ncols_reg;
+  reg  [       PW-1:0] ly_first_reg;
+  reg  [       PW-1:0] lx_first_reg;
+  reg  [       PW-1:0] nrows_reg;
+  reg  [       PW-1:0] ncols_reg;
   reg                  contig_reg;
 
   wire [       SW-1:0] iy0_ext = {iy0_reg[SK_COORD_W-1], iy0_reg};
   wire [       SW-1:0] ix0_ext = {ix0_reg[SK_COORD_W-1], ix0_reg};
-  wire [       SW-1:0] y_end_raw = iy0_ext + {{(SW - 5) {1'b0}}, rows_reg};
-  wire [       SW-1:0] x_end_raw = ix0_ext + {{(SW - 5) {1'b0}}, cols_reg};
+  wire [       SW-1:0] y_end_raw = iy0_ext + {{(SW - PW) {1'b0}}, rows_reg};
+  wire [       SW-1:0] x_end_raw = ix0_ext + {{(SW - PW) {1'b0}}, cols_reg};
+  wire [       PW-1:0] y_skip = iy0_reg[SK_COORD_W-1] ? {PW{1'b0}} - iy0_reg[PW-1:0] : {PW{1'b0}};
+  wire [       PW-1:0] x_skip = ix0_reg[SK_COORD_W-1] ? {PW{1'b0}} - ix0_reg[PW-1:0] : {PW{1'b0}};
   wire [       SW-1:0] h_ext = {{(SW - SK_DIM_W) {1'b0}}, cfg_h};
   wire [       SW-1:0] w_ext = {{(SW - SK_DIM_W) {1'b0}}, cfg_w};
   wire [       SW-1:0] y_lim = ($signed(y_end_reg) < $signed(h_ext)) ? y_end_reg : h_ext;
@@ -179,13 +182,13 @@ module sk_dma_act (
 
   sk_dma_mul #(
       .AW(BYTES_W),
-      .BW(5)
+      .BW(PW)
   ) u_mul_len (
       .clk    (clk),
       .rst    (rst),
       .start  (mul_start),
       .a      ({{(BYTES_W - SK_CH_W) {1'b0}}, cfg_c}),
-      .b      (ncols_full[4:0]),
+      .b      (ncols_full[PW-1:0]),
       .busy   (mul_len_busy),
       .product(len_product)
   );
@@ -196,21 +199,21 @@ module sk_dma_act (
   reg [SK_ADDR_W-1:0] row_addr_reg;
   reg [SK_ADDR_W-1:0] pix_addr_reg;
   reg [BYTES_W-1:0] run_bytes_reg;
-  reg [4:0] ly_reg;
-  reg [4:0] lx_reg;
-  reg [4:0] row_cnt_reg;
-  reg [4:0] pix_cnt_reg;
+  reg [PW-1:0] ly_reg;
+  reg [PW-1:0] lx_reg;
+  reg [PW-1:0] row_cnt_reg;
+  reg [PW-1:0] pix_cnt_reg;
   reg empty_done_reg;
 
   wire seg_free;
   wire runs_full;
   wire run_push = state_reg == G_RUN && seg_free && !runs_full && !flush;
-  wire row_end = contig_reg || pix_cnt_reg == ncols_reg - 5'd1;
-  wire last_run = row_end && row_cnt_reg == nrows_reg - 5'd1;
+  wire row_end = contig_reg || pix_cnt_reg == ncols_reg - 1'b1;
+  wire last_run = row_end && row_cnt_reg == nrows_reg - 1'b1;
   wire [SK_ADDR_W-1:0] next_row_addr = row_addr_reg + {{(SK_ADDR_W - SK_STRIDE_W) {1'b0}}, cfg_in_rs};
   wire [  BYTES_W-1:0] run_span = {{(BYTES_W - 5) {1'b0}}, pix_addr_reg[4:0]} + run_bytes_reg + 16'd31;
   wire [BEATS_W-1:0] run_beats = run_span >> 5;
-  wire [4:0] run_npix = contig_reg ? ncols_reg : 5'd1;
+  wire [PW-1:0] run_npix = contig_reg ? ncols_reg : {{(PW - 1) {1'b0}}, 1'b1};
   wire [RUN_W-1:0] run_entry = {last_run, pix_addr_reg[4:0], run_npix, lx_reg, ly_reg};
 
   always @(posedge clk) begin
@@ -260,14 +263,14 @@ module sk_dma_act (
     if (state_reg == G_CLIP) begin
       y_first_reg  <= iy0_reg[SK_COORD_W-1] ? {SW{1'b0}} : iy0_ext;
       x_first_reg  <= ix0_reg[SK_COORD_W-1] ? {SW{1'b0}} : ix0_ext;
-      ly_first_reg <= (iy0_reg[SK_COORD_W-1] ? 5'd0 - iy0_reg[4:0] : 5'd0) + ly0_reg;
-      lx_first_reg <= (ix0_reg[SK_COORD_W-1] ? 5'd0 - ix0_reg[4:0] : 5'd0) + lx0_reg;
+      ly_first_reg <= y_skip + ly0_reg;
+      lx_first_reg <= x_skip + lx0_reg;
       y_end_reg    <= y_end_raw;
       x_end_reg    <= x_end_raw;
     end
     if (state_reg == G_SIZE) begin
-      nrows_reg <= nrows_full[4:0];
-      ncols_reg <= ncols_full[4:0];
+      nrows_reg <= nrows_full[PW-1:0];
+      ncols_reg <= ncols_full[PW-1:0];
     end
 
     // First pixel address
@@ -280,8 +283,8 @@ module sk_dma_act (
       pix_addr_reg <= row_addr_reg + col_offset;
       ly_reg       <= ly_first_reg;
       lx_reg       <= lx_first_reg;
-      row_cnt_reg  <= 5'd0;
-      pix_cnt_reg  <= 5'd0;
+      row_cnt_reg  <= {PW{1'b0}};
+      pix_cnt_reg  <= {PW{1'b0}};
     end
 
     // One run per row, or per pixel when pixels are not packed
@@ -289,14 +292,14 @@ module sk_dma_act (
       if (row_end) begin
         row_addr_reg <= next_row_addr;
         pix_addr_reg <= next_row_addr;
-        ly_reg       <= ly_reg + 5'd1;
+        ly_reg       <= ly_reg + 1'b1;
         lx_reg       <= lx_first_reg;
-        row_cnt_reg  <= row_cnt_reg + 5'd1;
-        pix_cnt_reg  <= 5'd0;
+        row_cnt_reg  <= row_cnt_reg + 1'b1;
+        pix_cnt_reg  <= {PW{1'b0}};
       end else begin
         pix_addr_reg <= pix_addr_reg + {{(SK_ADDR_W - SK_STRIDE_W) {1'b0}}, cfg_in_ps};
-        lx_reg       <= lx_reg + 5'd1;
-        pix_cnt_reg  <= pix_cnt_reg + 5'd1;
+        lx_reg       <= lx_reg + 1'b1;
+        pix_cnt_reg  <= pix_cnt_reg + 1'b1;
       end
     end
   end

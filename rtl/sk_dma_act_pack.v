@@ -30,7 +30,8 @@ module sk_dma_act_pack (
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer RUN_W = 21;
+  localparam integer PW = SK_PATCH_W;
+  localparam integer RUN_W = 1 + 5 + 3 * PW;
   localparam integer WORD_W = SK_ACT_DW;
   localparam integer GROUP_W = 4 * WORD_W;
 
@@ -38,7 +39,7 @@ module sk_dma_act_pack (
   input wire rst;
   input wire flush;
   input wire [SK_CB_W-1:0] cfg_cb;
-  input wire [2:0] cfg_bank_cols;
+  input wire [SK_BCOL_W-1:0] cfg_bank_cols;
   input wire [5:0] grp_last;
   input wire [5:0] c_tail;
   input wire [2:0] cb_tail;
@@ -113,31 +114,31 @@ module sk_dma_act_pack (
   assign beats_empty = beat_count == 3'd0;
 
 
-  wire [4:0] run_ly = run_head[4:0];
-  wire [4:0] run_lx = run_head[9:5];
-  wire [4:0] run_npix = run_head[14:10];
-  wire [4:0] run_s0 = run_head[19:15];
-  wire       run_last = run_head[20];
+  wire [PW-1:0] run_ly = run_head[0+:PW];
+  wire [PW-1:0] run_lx = run_head[PW+:PW];
+  wire [PW-1:0] run_npix = run_head[2*PW+:PW];
+  wire [   4:0] run_s0 = run_head[3*PW+:5];
+  wire          run_last = run_head[RUN_W-1];
 
   // =========================================================================
   // Stepper, one group of up to four words of a pixel per cycle
   // =========================================================================
-  reg        started_reg;
-  reg  [4:0] ptr_reg;
-  reg  [4:0] lx_reg;
-  reg  [4:0] pix_reg;
-  reg  [5:0] grp_reg;
+  reg           started_reg;
+  reg  [   4:0] ptr_reg;
+  reg  [PW-1:0] lx_reg;
+  reg  [PW-1:0] pix_reg;
+  reg  [   5:0] grp_reg;
 
-  wire [4:0] ptr = started_reg ? ptr_reg : run_s0;
-  wire [4:0] lx = started_reg ? lx_reg : run_lx;
-  wire       grp_end = grp_reg == grp_last;
-  wire [5:0] take = grp_end ? c_tail : 6'd32;
-  wire [2:0] nwords = grp_end ? cb_tail : 3'd4;
-  wire       run_end = grp_end && pix_reg == run_npix - 5'd1;
-  wire [5:0] sum = {1'b0, ptr} + take;
-  wire       need_two = sum > 6'd32;
-  wire       have = need_two ? beat_count >= 3'd2 : !beats_empty;
-  wire       step = !runs_empty && have && !flush;
+  wire [   4:0] ptr = started_reg ? ptr_reg : run_s0;
+  wire [PW-1:0] lx = started_reg ? lx_reg : run_lx;
+  wire          grp_end = grp_reg == grp_last;
+  wire [   5:0] take = grp_end ? c_tail : 6'd32;
+  wire [   2:0] nwords = grp_end ? cb_tail : 3'd4;
+  wire          run_end = grp_end && pix_reg == run_npix - 1'b1;
+  wire [   5:0] sum = {1'b0, ptr} + take;
+  wire          need_two = sum > 6'd32;
+  wire          have = need_two ? beat_count >= 3'd2 : !beats_empty;
+  wire          step = !runs_empty && have && !flush;
 
   // The tail beat of a run is dropped even when partly used
   assign beat_pops = !step ? 2'd0 : run_end ? (need_two ? 2'd2 : 2'd1) : {1'b0, sum[5]};
@@ -146,15 +147,15 @@ module sk_dma_act_pack (
   always @(posedge clk) begin
     if (rst || flush) begin
       started_reg <= 1'b0;
-      pix_reg     <= 5'd0;
+      pix_reg     <= {PW{1'b0}};
       grp_reg     <= 6'd0;
     end else if (step) begin
       started_reg <= !run_end;
       if (run_end) begin
-        pix_reg <= 5'd0;
+        pix_reg <= {PW{1'b0}};
         grp_reg <= 6'd0;
       end else if (grp_end) begin
-        pix_reg <= pix_reg + 5'd1;
+        pix_reg <= pix_reg + 1'b1;
         grp_reg <= 6'd0;
       end else begin
         grp_reg <= grp_reg + 6'd1;
@@ -165,7 +166,7 @@ module sk_dma_act_pack (
   always @(posedge clk) begin
     if (step) begin
       ptr_reg <= sum[4:0];
-      lx_reg  <= grp_end ? lx + 5'd1 : lx;
+      lx_reg  <= grp_end ? lx + 1'b1 : lx;
     end
   end
 
@@ -182,8 +183,12 @@ module sk_dma_act_pack (
   reg  [        6:0] s1_pixgrp_reg;
   reg  [        5:0] s1_grp_reg;
 
-  wire [        5:0] row_start = run_ly[4:2] * cfg_bank_cols;
-  wire [        6:0] pixgrp = {1'b0, row_start} + {4'd0, lx[4:2]};
+  // A bank half holds at most 8 bank rows of 8 groups (a 1x1 8X8 region), so
+  // the group index fits 6 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        7:0] row_start = {1'b0, run_ly[PW-1:2]} * {1'b0, cfg_bank_cols};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        6:0] pixgrp = {1'b0, row_start[5:0]} + {3'd0, lx[PW-1:2]};
 
   always @(posedge clk) begin
     if (rst || flush) s1_valid_reg <= 1'b0;

@@ -6,6 +6,7 @@ module sk_dma_wt (
     rst,
     flush,
     drop,
+    cfg_conv1,
     cfg_k,
     cfg_cb,
     cfg_wt_addr,
@@ -60,6 +61,7 @@ module sk_dma_wt (
   input wire rst;
   input wire flush;
   input wire drop;
+  input wire cfg_conv1;
   input wire [SK_K_W-1:0] cfg_k;
   input wire [SK_CB_W-1:0] cfg_cb;
   input wire [SK_ADDR_W-1:0] cfg_wt_addr;
@@ -112,6 +114,7 @@ module sk_dma_wt (
   reg  [  BEATS_W-1:0] wt_beats_reg;
   reg  [  BEATS_W-1:0] par_beats_reg;
   reg  [   ROWS_W-1:0] rows_reg;
+  reg                  conv1_reg;
 
   wire                 accept = wf_valid && ready_reg;
   wire                 data_done;
@@ -125,9 +128,12 @@ module sk_dma_wt (
   wire [   SK_K_W-1:0] nch_full = ch_lim - ch_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block offset (kb0 x CB + cb0) x 576 and block count nkb x ncb
-  wire [ OFFSET_W-1:0] block_bytes = {cfg_cb, 9'd0} + {3'd0, cfg_cb, 6'd0};
-  wire [ OFFSET_W-1:0] cb0_bytes = {cb0_reg, 9'd0} + {3'd0, cb0_reg, 6'd0};
+  // Block offset (kb0 x CB + cb0) x 576, or x 64 for 1x1 blocks, and block
+  // count nkb x ncb
+  wire [ OFFSET_W-1:0] conv3_block_bytes = {cfg_cb, 9'd0} + {3'd0, cfg_cb, 6'd0};
+  wire [ OFFSET_W-1:0] conv3_cb0_bytes = {cb0_reg, 9'd0} + {3'd0, cb0_reg, 6'd0};
+  wire [ OFFSET_W-1:0] block_bytes = conv1_reg ? {4'd0, cfg_cb, 6'd0} : conv3_block_bytes;
+  wire [ OFFSET_W-1:0] cb0_bytes = conv1_reg ? {4'd0, cb0_reg, 6'd0} : conv3_cb0_bytes;
   wire                 mul_off_busy;
   wire                 mul_cnt_busy;
   wire [SK_ADDR_W-1:0] block_offset;
@@ -179,11 +185,16 @@ module sk_dma_wt (
     end
   end
 
+  // Two beats per 1x1 block and eighteen per 3x3 block
+  wire [BEATS_W-1:0] conv1_beats = {3'd0, block_count, 1'd0};
+  wire [BEATS_W-1:0] conv3_beats = {block_count, 4'd0} + {3'd0, block_count, 1'd0};
+
   always @(posedge clk) begin
     if (accept) begin
-      half_reg <= wf_half;
-      kb0_reg  <= wf_kb0;
-      nkb_reg  <= wf_nkb;
+      half_reg  <= wf_half;
+      kb0_reg   <= wf_kb0;
+      nkb_reg   <= wf_nkb;
+      conv1_reg <= cfg_conv1;
     end
     if (state_reg == W_SETUP) begin
       nch_reg     <= nch_full[6:0];
@@ -192,7 +203,7 @@ module sk_dma_wt (
     if (state_reg == W_SIZE) begin
       wt_start_reg <= wt_base_reg + block_offset;
       par_start_reg <= cfg_par_addr + {{(SK_ADDR_W - SK_KB_W - 7) {1'b0}}, kb0_reg, 7'd0};
-      wt_beats_reg <= {block_count, 4'd0} + {3'd0, block_count, 1'd0};
+      wt_beats_reg <= conv1_reg ? conv1_beats : conv3_beats;
       par_beats_reg <= with_par_reg ?
           {{(BEATS_W - 6) {1'b0}}, nch_reg[6:1]} + {{(BEATS_W - 1) {1'b0}}, nch_reg[0]} :
           {BEATS_W{1'b0}};
@@ -259,16 +270,26 @@ module sk_dma_wt (
 
 
   // =========================================================================
-  // Weight rows, 72 bytes at offset 8 (r mod 4) of three beats
+  // Weight rows, 72 bytes at offset 8 (r mod 4) of three beats, or 8 bytes
+  // of one beat for 1x1 blocks
   // =========================================================================
   reg [ROWS_W-1:0] row_reg;
   reg [BEATS_W-1:0] pbeat_reg;
   reg active_reg;
 
   wire rows_left = row_reg != rows_reg;
-  wire row_step = active_reg && rows_left && beat_count >= 3'd3 && !flush;
+  wire row_beats = conv1_reg ? !beats_empty : beat_count >= 3'd3;
+  wire row_step = active_reg && rows_left && row_beats && !flush;
   wire [1:0] row_phase = row_reg[1:0];
-  wire [1:0] row_pops = (row_phase == 2'd3) ? 2'd3 : 2'd2;
+  wire [1:0] conv3_pops = (row_phase == 2'd3) ? 2'd3 : 2'd2;
+  wire [1:0] conv1_pops = {1'b0, row_phase == 2'd3};
+  wire [1:0] row_pops = conv1_reg ? conv1_pops : conv3_pops;
+
+  // Codewords 1 to 8 of a 1x1 row hold zero data
+  wire [SK_WT_DW-1:0] conv3_row = window[row_phase*64+:SK_WT_DW];
+  wire [SK_WT_DW-1:0] conv1_row = {
+    {(SK_WT_DW - SK_WT_LANE_DW) {1'b0}}, window[row_phase*64+:SK_WT_LANE_DW]
+  };
 
   // =========================================================================
   // Parameter beats of two channels each
@@ -344,7 +365,7 @@ module sk_dma_wt (
   always @(posedge clk) begin
     if (row_step) begin
       wt_row_reg  <= row0_reg + row_reg[SK_WT_AW-1:0];
-      wt_data_reg <= window[row_phase*64+:SK_WT_DW];
+      wt_data_reg <= conv1_reg ? conv1_row : conv3_row;
     end
     if (par_step) par_data_reg <= par_merge;
     if (par_step && word_end) par_addr_reg <= pbeat_reg[SK_PAR_AW+1:2];

@@ -61,7 +61,6 @@ module sk_regs_check (
   reg                    bad_size_reg;
   reg                    bad_align_reg;
   reg                    bad_pix_reg;
-  reg                    unsupported_reg;
   reg  [   SK_DIM_W-1:0] out_width_reg;
 
   always @(posedge clk) begin
@@ -72,7 +71,7 @@ module sk_regs_check (
   always @(posedge clk) begin
     if (start) begin
       bad_op_reg <= (op == 2'd3);
-      bad_format_reg <= ~FORMATS[wfmt] | ((wfmt == SK_WFMT_SPARSE) & (op == SK_OP_CONV1));
+      bad_format_reg <= (op == SK_OP_CONV1) ? (wfmt != SK_WFMT_DENSE) : ~FORMATS[wfmt];
       bad_size_reg <= (height == {SK_DIM_W{1'b0}}) | (height > DIM_MAX) |
           (width == {SK_DIM_W{1'b0}}) | (width > DIM_MAX) |
           (channels == {SK_CH_W{1'b0}}) | (channels > C_MAX) |
@@ -81,7 +80,6 @@ module sk_regs_check (
       bad_align_reg <= (wt_low != 5'd0) | (par_low != 5'd0);
       bad_pix_reg <= (in_ps < {{(SK_STRIDE_W - SK_CH_W) {1'b0}}, channels}) |
           (out_ps < {{(SK_STRIDE_W - SK_K_W) {1'b0}}, kernels});
-      unsupported_reg <= (op == SK_OP_CONV1);
       out_width_reg <= (op == SK_OP_CONV3_PAD0) ? width - 13'd2 : width;
     end
   end
@@ -149,7 +147,6 @@ module sk_regs_check (
     else if (bad_size_reg) status_next = SK_RES_BAD_SIZE;
     else if (bad_align_reg) status_next = SK_RES_BAD_ALIGN;
     else if (bad_pix_reg | in_row_short | out_row_short) status_next = SK_RES_BAD_STRIDE;
-    else if (unsupported_reg) status_next = SK_RES_UNSUPPORTED;
   end
 
   reg       done_reg;

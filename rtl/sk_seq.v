@@ -21,6 +21,7 @@ module sk_seq (
     log_syndrome,
     busy_pulse,
     cfg_pad,
+    cfg_conv1,
     cfg_relu,
     cfg_h,
     cfg_w,
@@ -190,6 +191,7 @@ module sk_seq (
   output wire [31:0] log_syndrome;
   output wire busy_pulse;
   output wire cfg_pad;
+  output wire cfg_conv1;
   output wire cfg_relu;
   output wire [SK_DIM_W-1:0] cfg_h;
   output wire [SK_DIM_W-1:0] cfg_w;
@@ -200,7 +202,7 @@ module sk_seq (
   output wire [SK_CB_W-1:0] cfg_cb;
   wire [ SK_KB_W-1:0] cfg_kb;
   wire [SK_NKB_W-1:0] cfg_nkb;
-  output wire [2:0] cfg_bank_cols;
+  output wire [SK_BCOL_W-1:0] cfg_bank_cols;
   output wire [SK_ADDR_W-1:0] cfg_in_addr;
   output wire [SK_ADDR_W-1:0] cfg_out_addr;
   output wire [SK_ADDR_W-1:0] cfg_wt_addr;
@@ -214,10 +216,10 @@ module sk_seq (
   output wire af_half;
   output wire [SK_COORD_W-1:0] af_iy0;
   output wire [SK_COORD_W-1:0] af_ix0;
-  output wire [4:0] af_rows;
-  output wire [4:0] af_cols;
-  output wire [4:0] af_ly0;
-  output wire [4:0] af_lx0;
+  output wire [SK_PATCH_W-1:0] af_rows;
+  output wire [SK_PATCH_W-1:0] af_cols;
+  output wire [SK_PATCH_W-1:0] af_ly0;
+  output wire [SK_PATCH_W-1:0] af_lx0;
   input wire af_done;
   output wire wf_valid;
   input wire wf_ready;
@@ -501,6 +503,7 @@ module sk_seq (
       .desc         (job_desc),
       .ready        (cfg_ready),
       .cfg_pad      (cfg_pad),
+      .cfg_conv1    (cfg_conv1),
       .cfg_relu     (cfg_relu),
       .cfg_h        (cfg_h),
       .cfg_w        (cfg_w),
@@ -598,8 +601,8 @@ module sk_seq (
   wire                  fill_af_half;
   wire [SK_COORD_W-1:0] fill_af_iy0;
   wire [SK_COORD_W-1:0] fill_af_ix0;
-  wire [           4:0] fill_af_rows;
-  wire [           4:0] fill_af_cols;
+  wire [SK_PATCH_W-1:0] fill_af_rows;
+  wire [SK_PATCH_W-1:0] fill_af_cols;
   wire                  fill_af_done;
   wire                  fill_wf_valid;
   wire                  fill_wf_ready;
@@ -619,6 +622,7 @@ module sk_seq (
       .start       (job_start),
       .go          (go),
       .cfg_pad     (cfg_pad),
+      .cfg_conv1   (cfg_conv1),
       .cfg_kb      (cfg_kb),
       .cfg_nkb     (cfg_nkb),
       .tiles_y     (tiles_y),
@@ -913,6 +917,7 @@ module sk_seq (
       .recover      (recovering),
       .halt         ((state_reg == ST_STOP) | (state_reg == ST_FLUSH)),
       .cfg_pad      (cfg_pad),
+      .cfg_conv1    (cfg_conv1),
       .stream       (stream),
       .units_quiet  (units_quiet),
       .req_act      (ref_act_req),

@@ -8,6 +8,7 @@ module sk_seq_cfg (
     desc,
     ready,
     cfg_pad,
+    cfg_conv1,
     cfg_relu,
     cfg_h,
     cfg_w,
@@ -48,11 +49,15 @@ module sk_seq_cfg (
   localparam [SK_DIM_W-1:0] BORDER = 2;  // output rows lost without padding
   localparam integer RCNT_W = 2 * SK_TILE_W;
 
-  // Largest CB per region shape
+  // Largest CB per region shape, 3x3 and 1x1
   localparam integer CB_MAX_8X8 = 40;
   localparam integer CB_MAX_8X4 = 68;
   localparam integer CB_MAX_4X4 = 113;
   localparam integer CB_MAX_4X2 = 170;
+  localparam integer CB1_MAX_8X8 = 16;
+  localparam integer CB1_MAX_8X4 = 32;
+  localparam integer CB1_MAX_4X4 = 64;
+  localparam integer CB1_MAX_4X2 = 128;
 
   input wire clk;
   input wire rst;
@@ -60,6 +65,7 @@ module sk_seq_cfg (
   input wire [SK_DESC_W-1:0] desc;
   output wire ready;
   output wire cfg_pad;
+  output wire cfg_conv1;
   output wire cfg_relu;
   output wire [SK_DIM_W-1:0] cfg_h;
   output wire [SK_DIM_W-1:0] cfg_w;
@@ -70,7 +76,7 @@ module sk_seq_cfg (
   output wire [SK_CB_W-1:0] cfg_cb;
   output wire [SK_KB_W-1:0] cfg_kb;
   output wire [SK_NKB_W-1:0] cfg_nkb;
-  output wire [2:0] cfg_bank_cols;
+  output wire [SK_BCOL_W-1:0] cfg_bank_cols;
   output wire [SK_ADDR_W-1:0] cfg_in_addr;
   output wire [SK_ADDR_W-1:0] cfg_out_addr;
   output wire [SK_ADDR_W-1:0] cfg_wt_addr;
@@ -159,6 +165,7 @@ module sk_seq_cfg (
   // Output size and channel blocks
   // =========================================================================
   reg                pad_reg;
+  reg                conv1_reg;
   reg [SK_DIM_W-1:0] ho_reg;
   reg [SK_DIM_W-1:0] wo_reg;
   reg [ SK_CB_W-1:0] cb_reg;
@@ -166,17 +173,19 @@ module sk_seq_cfg (
 
   always @(posedge clk) begin
     if (rst) begin
-      pad_reg <= 1'b0;
-      ho_reg  <= {SK_DIM_W{1'b0}};
-      wo_reg  <= {SK_DIM_W{1'b0}};
-      cb_reg  <= {SK_CB_W{1'b0}};
-      kb_reg  <= {SK_KB_W{1'b0}};
+      pad_reg   <= 1'b0;
+      conv1_reg <= 1'b0;
+      ho_reg    <= {SK_DIM_W{1'b0}};
+      wo_reg    <= {SK_DIM_W{1'b0}};
+      cb_reg    <= {SK_CB_W{1'b0}};
+      kb_reg    <= {SK_KB_W{1'b0}};
     end else begin
-      pad_reg <= (op_reg == SK_OP_CONV3_PAD1);
-      ho_reg  <= (op_reg == SK_OP_CONV3_PAD0) ? h_reg - BORDER : h_reg;
-      wo_reg  <= (op_reg == SK_OP_CONV3_PAD0) ? w_reg - BORDER : w_reg;
-      cb_reg  <= c_reg[SK_CH_W-1:3] + {{(SK_CB_W - 1) {1'b0}}, |c_reg[2:0]};
-      kb_reg  <= k_reg[SK_K_W-1:3] + {{(SK_KB_W - 1) {1'b0}}, |k_reg[2:0]};
+      pad_reg   <= (op_reg == SK_OP_CONV3_PAD1);
+      conv1_reg <= (op_reg == SK_OP_CONV1);
+      ho_reg    <= (op_reg == SK_OP_CONV3_PAD0) ? h_reg - BORDER : h_reg;
+      wo_reg    <= (op_reg == SK_OP_CONV3_PAD0) ? w_reg - BORDER : w_reg;
+      cb_reg    <= c_reg[SK_CH_W-1:3] + {{(SK_CB_W - 1) {1'b0}}, |c_reg[2:0]};
+      kb_reg    <= k_reg[SK_K_W-1:3] + {{(SK_KB_W - 1) {1'b0}}, |k_reg[2:0]};
     end
   end
 
@@ -187,14 +196,26 @@ module sk_seq_cfg (
   reg [SK_TILE_W-1:0] tx_reg;
   reg [ SK_NKB_W-1:0] nkb_reg;
   reg                 stream_reg;
-  reg [          2:0] bank_cols_reg;
+  reg [SK_BCOL_W-1:0] bank_cols_reg;
   reg [          1:0] w_log_reg;
   reg [          1:0] h_log_reg;
 
   reg [ SK_NKB_W-1:0] nkb_next;
-  reg [          2:0] bank_cols_next;
+  reg [          2:0] shape_next;
+  reg [SK_BCOL_W-1:0] bank_cols_next;
   reg [          1:0] w_log_next;
   reg [          1:0] h_log_next;
+
+  // A 3x3 tile covers 2 x 2 output pixels and a 1x1 tile 4 x 4
+  function automatic [SK_TILE_W-1:0] tiles_of_2;
+    input [SK_DIM_W-1:0] size;
+    tiles_of_2 = size[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, size[0]};
+  endfunction
+
+  function automatic [SK_TILE_W-1:0] tiles_of_4;
+    input [SK_DIM_W-1:0] size;
+    tiles_of_4 = {1'b0, size[SK_DIM_W-1:2]} + {{(SK_TILE_W - 1) {1'b0}}, |size[1:0]};
+  endfunction
 
   // n_kb = max(1, min(8, floor(64 / CB)))
   always @(*) begin
@@ -208,28 +229,49 @@ module sk_seq_cfg (
     else nkb_next = 4'd1;
   end
 
+  // Region shape from CB by the bank rule; a 1x1 region of w tiles is 4 w
+  // pixels wide without a halo, so its bank columns equal w
+  wire [SK_CB_W-1:0] cb_max_8x8 = conv1_reg ? CB1_MAX_8X8[SK_CB_W-1:0] : CB_MAX_8X8[SK_CB_W-1:0];
+  wire [SK_CB_W-1:0] cb_max_8x4 = conv1_reg ? CB1_MAX_8X4[SK_CB_W-1:0] : CB_MAX_8X4[SK_CB_W-1:0];
+  wire [SK_CB_W-1:0] cb_max_4x4 = conv1_reg ? CB1_MAX_4X4[SK_CB_W-1:0] : CB_MAX_4X4[SK_CB_W-1:0];
+  wire [SK_CB_W-1:0] cb_max_4x2 = conv1_reg ? CB1_MAX_4X2[SK_CB_W-1:0] : CB_MAX_4X2[SK_CB_W-1:0];
+
   always @(*) begin
-    if (cb_reg <= CB_MAX_8X8[SK_CB_W-1:0]) begin
-      bank_cols_next = 3'd5;
-      w_log_next     = 2'd3;
-      h_log_next     = 2'd3;
-    end else if (cb_reg <= CB_MAX_8X4[SK_CB_W-1:0]) begin
-      bank_cols_next = 3'd5;
-      w_log_next     = 2'd3;
-      h_log_next     = 2'd2;
-    end else if (cb_reg <= CB_MAX_4X4[SK_CB_W-1:0]) begin
-      bank_cols_next = 3'd3;
-      w_log_next     = 2'd2;
-      h_log_next     = 2'd2;
-    end else if (cb_reg <= CB_MAX_4X2[SK_CB_W-1:0]) begin
-      bank_cols_next = 3'd3;
-      w_log_next     = 2'd2;
-      h_log_next     = 2'd1;
-    end else begin
-      bank_cols_next = 3'd2;
-      w_log_next     = 2'd1;
-      h_log_next     = 2'd1;
-    end
+    if (cb_reg <= cb_max_8x8) shape_next = SK_SHAPE_8X8;
+    else if (cb_reg <= cb_max_8x4) shape_next = SK_SHAPE_8X4;
+    else if (cb_reg <= cb_max_4x4) shape_next = SK_SHAPE_4X4;
+    else if (cb_reg <= cb_max_4x2) shape_next = SK_SHAPE_4X2;
+    else shape_next = SK_SHAPE_2X2;
+  end
+
+  always @(*) begin
+    case (shape_next)
+      SK_SHAPE_8X8: begin
+        bank_cols_next = conv1_reg ? 4'd8 : 4'd5;
+        w_log_next     = 2'd3;
+        h_log_next     = 2'd3;
+      end
+      SK_SHAPE_8X4: begin
+        bank_cols_next = conv1_reg ? 4'd8 : 4'd5;
+        w_log_next     = 2'd3;
+        h_log_next     = 2'd2;
+      end
+      SK_SHAPE_4X4: begin
+        bank_cols_next = conv1_reg ? 4'd4 : 4'd3;
+        w_log_next     = 2'd2;
+        h_log_next     = 2'd2;
+      end
+      SK_SHAPE_4X2: begin
+        bank_cols_next = conv1_reg ? 4'd4 : 4'd3;
+        w_log_next     = 2'd2;
+        h_log_next     = 2'd1;
+      end
+      default: begin
+        bank_cols_next = 4'd2;
+        w_log_next     = 2'd1;
+        h_log_next     = 2'd1;
+      end
+    endcase
   end
 
   always @(posedge clk) begin
@@ -238,12 +280,12 @@ module sk_seq_cfg (
       tx_reg        <= {SK_TILE_W{1'b0}};
       nkb_reg       <= {SK_NKB_W{1'b0}};
       stream_reg    <= 1'b0;
-      bank_cols_reg <= 3'd0;
+      bank_cols_reg <= {SK_BCOL_W{1'b0}};
       w_log_reg     <= 2'd0;
       h_log_reg     <= 2'd0;
     end else begin
-      ty_reg        <= ho_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, ho_reg[0]};
-      tx_reg        <= wo_reg[SK_DIM_W-1:1] + {{(SK_TILE_W - 1) {1'b0}}, wo_reg[0]};
+      ty_reg        <= conv1_reg ? tiles_of_4(ho_reg) : tiles_of_2(ho_reg);
+      tx_reg        <= conv1_reg ? tiles_of_4(wo_reg) : tiles_of_2(wo_reg);
       nkb_reg       <= nkb_next;
       stream_reg    <= (cb_reg > SK_CB_HALF[SK_CB_W-1:0]);
       bank_cols_reg <= bank_cols_next;
@@ -337,6 +379,7 @@ module sk_seq_cfg (
   // Outputs
   // =========================================================================
   assign cfg_pad       = pad_reg;
+  assign cfg_conv1     = conv1_reg;
   assign cfg_relu      = relu_reg;
   assign cfg_h         = h_reg;
   assign cfg_w         = w_reg;

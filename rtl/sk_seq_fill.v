@@ -8,6 +8,7 @@ module sk_seq_fill (
     start,
     go,
     cfg_pad,
+    cfg_conv1,
     cfg_kb,
     cfg_nkb,
     tiles_y,
@@ -68,6 +69,7 @@ module sk_seq_fill (
   input wire start;
   input wire go;
   input wire cfg_pad;
+  input wire cfg_conv1;
   input wire [SK_KB_W-1:0] cfg_kb;
   input wire [SK_NKB_W-1:0] cfg_nkb;
   input wire [SK_TILE_W-1:0] tiles_y;
@@ -97,8 +99,8 @@ module sk_seq_fill (
   output wire af_half;
   output wire [SK_COORD_W-1:0] af_iy0;
   output wire [SK_COORD_W-1:0] af_ix0;
-  output wire [4:0] af_rows;
-  output wire [4:0] af_cols;
+  output wire [SK_PATCH_W-1:0] af_rows;
+  output wire [SK_PATCH_W-1:0] af_cols;
   input wire af_done;
   output wire wf_valid;
   input wire wf_ready;
@@ -145,8 +147,8 @@ module sk_seq_fill (
   reg                   af_half_reg;
   reg  [SK_COORD_W-1:0] af_iy0_reg;
   reg  [SK_COORD_W-1:0] af_ix0_reg;
-  reg  [           4:0] af_rows_reg;
-  reg  [           4:0] af_cols_reg;
+  reg  [SK_PATCH_W-1:0] af_rows_reg;
+  reg  [SK_PATCH_W-1:0] af_cols_reg;
   reg  [     SEQ_W-1:0] af_seq_reg;
   reg  [     SEQ_W-1:0] act_done_seq_reg;
 
@@ -168,13 +170,25 @@ module sk_seq_fill (
     end
   end
 
+  // A 3x3 region's patch is 2 th + 2 by 2 tw + 2 pixels at (2 ty0 - pad,
+  // 2 tx0 - pad), a 1x1 region's 4 th by 4 tw pixels at (4 ty0, 4 tx0)
+  wire [SK_COORD_W-1:0] pad_coord = {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+  wire [SK_COORD_W-1:0] conv3_iy0 = {1'b0, region_ty0, 1'b0} - pad_coord;
+  wire [SK_COORD_W-1:0] conv3_ix0 = {1'b0, region_tx0, 1'b0} - pad_coord;
+  wire [SK_COORD_W-1:0] conv1_iy0 = {region_ty0, 2'b00};
+  wire [SK_COORD_W-1:0] conv1_ix0 = {region_tx0, 2'b00};
+  wire [SK_PATCH_W-1:0] conv3_rows = {1'b0, region_th, 1'b0} + 6'd2;
+  wire [SK_PATCH_W-1:0] conv3_cols = {1'b0, region_tw, 1'b0} + 6'd2;
+  wire [SK_PATCH_W-1:0] conv1_rows = {region_th, 2'b00};
+  wire [SK_PATCH_W-1:0] conv1_cols = {region_tw, 2'b00};
+
   always @(posedge clk) begin
     if (~af_valid_reg) begin
       af_half_reg <= af_seq_reg[0];
-      af_iy0_reg  <= {1'b0, region_ty0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
-      af_ix0_reg  <= {1'b0, region_tx0, 1'b0} - {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
-      af_rows_reg <= {region_th, 1'b0} + 5'd2;
-      af_cols_reg <= {region_tw, 1'b0} + 5'd2;
+      af_iy0_reg  <= cfg_conv1 ? conv1_iy0 : conv3_iy0;
+      af_ix0_reg  <= cfg_conv1 ? conv1_ix0 : conv3_ix0;
+      af_rows_reg <= cfg_conv1 ? conv1_rows : conv3_rows;
+      af_cols_reg <= cfg_conv1 ? conv1_cols : conv3_cols;
     end
   end
 

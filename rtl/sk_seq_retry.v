@@ -8,6 +8,7 @@ module sk_seq_retry (
     recover,
     halt,
     cfg_pad,
+    cfg_conv1,
     stream,
     units_quiet,
     req_act,
@@ -85,7 +86,7 @@ module sk_seq_retry (
   localparam [2:0] R_REWIND = 3'd6;
 
   // An activation refetch covers one tile's 4 x 4 input patch
-  localparam [4:0] PATCH = 5'd4;
+  localparam [SK_PATCH_W-1:0] PATCH = 6'd4;
 
   input wire clk;
   input wire rst;
@@ -93,6 +94,7 @@ module sk_seq_retry (
   input wire recover;
   input wire halt;
   input wire cfg_pad;
+  input wire cfg_conv1;
   input wire stream;
   input wire units_quiet;
   input wire req_act;
@@ -117,8 +119,8 @@ module sk_seq_retry (
   input wire fill_af_half;
   input wire [SK_COORD_W-1:0] fill_af_iy0;
   input wire [SK_COORD_W-1:0] fill_af_ix0;
-  input wire [4:0] fill_af_rows;
-  input wire [4:0] fill_af_cols;
+  input wire [SK_PATCH_W-1:0] fill_af_rows;
+  input wire [SK_PATCH_W-1:0] fill_af_cols;
   output wire fill_af_done;
   input wire fill_wf_valid;
   output wire fill_wf_ready;
@@ -135,10 +137,10 @@ module sk_seq_retry (
   output wire af_half;
   output wire [SK_COORD_W-1:0] af_iy0;
   output wire [SK_COORD_W-1:0] af_ix0;
-  output wire [4:0] af_rows;
-  output wire [4:0] af_cols;
-  output wire [4:0] af_ly0;
-  output wire [4:0] af_lx0;
+  output wire [SK_PATCH_W-1:0] af_rows;
+  output wire [SK_PATCH_W-1:0] af_cols;
+  output wire [SK_PATCH_W-1:0] af_ly0;
+  output wire [SK_PATCH_W-1:0] af_lx0;
   input wire af_done;
   output wire wf_valid;
   input wire wf_ready;
@@ -272,19 +274,28 @@ module sk_seq_retry (
   // Refetch commands
   // =========================================================================
   // The patch of the tile at region offset (ly, lx) starts 2 ly rows and
-  // 2 lx columns into the region's activation half.
+  // 2 lx columns into the region's activation half, or 4 ly and 4 lx for a
+  // 1x1 layer, whose tiles do not overlap.
   wire                  act_sel = (state_reg == R_WAIT) & act_pend_reg;
   wire [     LOC_W-1:0] ly = ref_ly[act_slot_reg*LOC_W+:LOC_W];
   wire [     LOC_W-1:0] lx = ref_lx[act_slot_reg*LOC_W+:LOC_W];
   wire [ SK_TILE_W-1:0] tile_y = ref_ty0 | {{(SK_TILE_W - LOC_W) {1'b0}}, ly};
   wire [ SK_TILE_W-1:0] tile_x = ref_tx0 | {{(SK_TILE_W - LOC_W) {1'b0}}, lx};
   wire [SK_COORD_W-1:0] pad_coord = {{(SK_COORD_W - 1) {1'b0}}, cfg_pad};
+  wire [SK_COORD_W-1:0] conv3_iy0 = {1'b0, tile_y, 1'b0} - pad_coord;
+  wire [SK_COORD_W-1:0] conv3_ix0 = {1'b0, tile_x, 1'b0} - pad_coord;
+  wire [SK_COORD_W-1:0] conv1_iy0 = {tile_y, 2'b00};
+  wire [SK_COORD_W-1:0] conv1_ix0 = {tile_x, 2'b00};
+  wire [SK_PATCH_W-1:0] conv3_ly0 = {2'b00, ly, 1'b0};
+  wire [SK_PATCH_W-1:0] conv3_lx0 = {2'b00, lx, 1'b0};
+  wire [SK_PATCH_W-1:0] conv1_ly0 = {1'b0, ly, 2'b00};
+  wire [SK_PATCH_W-1:0] conv1_lx0 = {1'b0, lx, 2'b00};
 
   reg                   ref_af_half_reg;
   reg  [SK_COORD_W-1:0] ref_af_iy0_reg;
   reg  [SK_COORD_W-1:0] ref_af_ix0_reg;
-  reg  [           4:0] ref_af_ly0_reg;
-  reg  [           4:0] ref_af_lx0_reg;
+  reg  [SK_PATCH_W-1:0] ref_af_ly0_reg;
+  reg  [SK_PATCH_W-1:0] ref_af_lx0_reg;
   reg                   ref_wf_half_reg;
   reg  [   SK_KB_W-1:0] ref_wf_kb0_reg;
   reg  [  SK_NKB_W-1:0] ref_wf_nkb_reg;
@@ -296,10 +307,10 @@ module sk_seq_retry (
   always @(posedge clk) begin
     if (act_sel) begin
       ref_af_half_reg <= ref_act_half;
-      ref_af_iy0_reg  <= {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_y, 1'b0} - pad_coord;
-      ref_af_ix0_reg  <= {{(SK_COORD_W - SK_TILE_W - 1) {1'b0}}, tile_x, 1'b0} - pad_coord;
-      ref_af_ly0_reg  <= {1'b0, ly, 1'b0};
-      ref_af_lx0_reg  <= {1'b0, lx, 1'b0};
+      ref_af_iy0_reg  <= cfg_conv1 ? conv1_iy0 : conv3_iy0;
+      ref_af_ix0_reg  <= cfg_conv1 ? conv1_ix0 : conv3_ix0;
+      ref_af_ly0_reg  <= cfg_conv1 ? conv1_ly0 : conv3_ly0;
+      ref_af_lx0_reg  <= cfg_conv1 ? conv1_lx0 : conv3_lx0;
     end
     if (~act_sel & ((state_reg == R_WAIT) | (state_reg == R_ACT_FILL))) begin
       ref_wf_half_reg <= ref_wt_half;
@@ -327,8 +338,8 @@ module sk_seq_retry (
   assign af_ix0        = own_af ? ref_af_ix0_reg : fill_af_ix0;
   assign af_rows       = own_af ? PATCH : fill_af_rows;
   assign af_cols       = own_af ? PATCH : fill_af_cols;
-  assign af_ly0        = own_af ? ref_af_ly0_reg : 5'd0;
-  assign af_lx0        = own_af ? ref_af_lx0_reg : 5'd0;
+  assign af_ly0        = own_af ? ref_af_ly0_reg : {SK_PATCH_W{1'b0}};
+  assign af_lx0        = own_af ? ref_af_lx0_reg : {SK_PATCH_W{1'b0}};
   assign fill_af_ready = af_ready & ~own_af;
   assign fill_af_done  = af_done & ~own_af;
 

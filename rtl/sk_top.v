@@ -122,6 +122,7 @@ module sk_top #(
   // =========================================================================
   // Job configuration, static while a job runs
   wire                              cfg_pad;
+  wire                              cfg_conv1;
   wire                              cfg_relu;
   wire [              SK_DIM_W-1:0] cfg_h;
   wire [              SK_DIM_W-1:0] cfg_w;
@@ -130,7 +131,7 @@ module sk_top #(
   wire [               SK_CH_W-1:0] cfg_c;
   wire [                SK_K_W-1:0] cfg_k;
   wire [               SK_CB_W-1:0] cfg_cb;
-  wire [                       2:0] cfg_bank_cols;
+  wire [             SK_BCOL_W-1:0] cfg_bank_cols;
   wire [             SK_ADDR_W-1:0] cfg_in_addr;
   wire [             SK_ADDR_W-1:0] cfg_out_addr;
   wire [             SK_ADDR_W-1:0] cfg_wt_addr;
@@ -174,10 +175,10 @@ module sk_top #(
   wire                              af_half;
   wire [            SK_COORD_W-1:0] af_iy0;
   wire [            SK_COORD_W-1:0] af_ix0;
-  wire [                       4:0] af_rows;
-  wire [                       4:0] af_cols;
-  wire [                       4:0] af_ly0;
-  wire [                       4:0] af_lx0;
+  wire [            SK_PATCH_W-1:0] af_rows;
+  wire [            SK_PATCH_W-1:0] af_cols;
+  wire [            SK_PATCH_W-1:0] af_ly0;
+  wire [            SK_PATCH_W-1:0] af_lx0;
   wire                              af_done;
   wire                              wf_valid;
   wire                              wf_ready;
@@ -414,6 +415,7 @@ module sk_top #(
       .log_syndrome      (log_syndrome),
       .busy_pulse        (busy_pulse),
       .cfg_pad           (cfg_pad),
+      .cfg_conv1         (cfg_conv1),
       .cfg_relu          (cfg_relu),
       .cfg_h             (cfg_h),
       .cfg_w             (cfg_w),
@@ -577,6 +579,7 @@ module sk_top #(
       .desc_rsp_valid(desc_rsp_valid),
       .desc_rsp_data (desc_rsp_data),
       .desc_rsp_err  (desc_rsp_err),
+      .cfg_conv1     (cfg_conv1),
       .cfg_c         (cfg_c),
       .cfg_k         (cfg_k),
       .cfg_cb        (cfg_cb),

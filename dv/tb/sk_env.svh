@@ -70,11 +70,11 @@ class sk_env;
                      ));
   endtask
 
-  // BUILD as given by the register fields: formats, operations 0 and 1,
+  // BUILD as given by the register fields: formats, operations 0, 1 and 2,
   // 2^10 activation words, 2^9 weight rows, 16 arrays
   function int unsigned expected_build();
     bit [3:0] formats = sparse ? 4'h2 : 4'h1;
-    return {8'd16, 8'd9, 8'd10, 4'h3, formats};
+    return {8'd16, 8'd9, 8'd10, 4'h7, formats};
   endfunction
 
   // -------------------------------------------------------------------------

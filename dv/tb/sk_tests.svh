@@ -445,10 +445,11 @@ class sk_tests;
         result = sk_reg::result_bad_stride;
       end
       26: begin
-        name = "OP 2 with dense weights";
+        name = "OP 2 with OUT_ROW_STRIDE W x OUT_PIX_STRIDE - 1";
         op = 2;
         wfmt = sk_reg::wfmt_dense;
-        result = env.sparse ? sk_reg::result_bad_format : sk_reg::result_unsupported;
+        words[sk_reg::desc_out_row_stride] = base.w * base.out_pix_stride - 1;
+        result = sk_reg::result_bad_stride;
       end
       27: begin
         name = "descriptor read with SLVERR";

@@ -110,8 +110,8 @@ module sk_seq_chk (
   input logic af_half;
   input logic [SK_COORD_W-1:0] af_iy0;
   input logic [SK_COORD_W-1:0] af_ix0;
-  input logic [4:0] af_rows;
-  input logic [4:0] af_cols;
+  input logic [SK_PATCH_W-1:0] af_rows;
+  input logic [SK_PATCH_W-1:0] af_cols;
   input logic af_done;
   input logic wf_valid;
   input logic wf_ready;

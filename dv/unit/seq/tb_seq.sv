@@ -47,7 +47,15 @@ module tb_seq;
   wire  [         31:0] log_syndrome;
   wire                  af_valid;
   logic                 af_ready;
+  wire  [SK_COORD_W-1:0] af_iy0;
+  wire  [SK_COORD_W-1:0] af_ix0;
+  wire  [SK_PATCH_W-1:0] af_rows;
+  wire  [SK_PATCH_W-1:0] af_cols;
+  wire  [SK_PATCH_W-1:0] af_ly0;
+  wire  [SK_PATCH_W-1:0] af_lx0;
   logic                 af_done;
+  wire                  cfg_conv1;
+  wire  [SK_BCOL_W-1:0] cfg_bank_cols;
   wire                  wf_valid;
   logic                 wf_ready;
   logic                 wf_done;
@@ -137,6 +145,7 @@ module tb_seq;
       .log_syndrome      (log_syndrome),
       .busy_pulse        (),
       .cfg_pad           (),
+      .cfg_conv1         (cfg_conv1),
       .cfg_relu          (),
       .cfg_h             (),
       .cfg_w             (),
@@ -145,7 +154,7 @@ module tb_seq;
       .cfg_c             (),
       .cfg_k             (),
       .cfg_cb            (),
-      .cfg_bank_cols     (),
+      .cfg_bank_cols     (cfg_bank_cols),
       .cfg_in_addr       (),
       .cfg_out_addr      (),
       .cfg_wt_addr       (),
@@ -157,12 +166,12 @@ module tb_seq;
       .af_valid          (af_valid),
       .af_ready          (af_ready),
       .af_half           (),
-      .af_iy0            (),
-      .af_ix0            (),
-      .af_rows           (),
-      .af_cols           (),
-      .af_ly0            (),
-      .af_lx0            (),
+      .af_iy0            (af_iy0),
+      .af_ix0            (af_ix0),
+      .af_rows           (af_rows),
+      .af_cols           (af_cols),
+      .af_ly0            (af_ly0),
+      .af_lx0            (af_lx0),
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
@@ -281,32 +290,43 @@ module tb_seq;
     int tx[SK_SLOTS];
     int kb0;
     int nkb;
+    int region_ty0;
+    int region_tx0;
   } pass_t;
 
+  // Activation fill: patch origin, size and local origin
+  typedef struct {
+    int iy0;
+    int ix0;
+    int rows;
+    int cols;
+    int ly0;
+    int lx0;
+  } fill_t;
+
   pass_t passes[$];
+  fill_t region_fills[$];
   int layer_cb;
+  int layer_op;
+  int layer_bank_cols;
 
   function automatic int ceil_div(int a, int b);
     return (a + b - 1) / b;
   endfunction
 
-  // Region side in tiles (log2) from CB
-  function automatic void region_shape(input int cb, output int w_log, output int h_log);
-    if (cb <= 40) begin
-      w_log = 3;
-      h_log = 3;
-    end else if (cb <= 68) begin
-      w_log = 3;
-      h_log = 2;
-    end else if (cb <= 113) begin
-      w_log = 2;
-      h_log = 2;
-    end else if (cb <= 170) begin
-      w_log = 2;
-      h_log = 1;
-    end else begin
-      w_log = 1;
-      h_log = 1;
+  // Region side in tiles (log2) and bank columns from CB: the largest shape
+  // whose patch fits 1,024 words of a bank
+  function automatic void region_shape(input int cb, input bit conv1, output int w_log,
+                                       output int h_log, output int bank_cols);
+    int sides[5][2] = '{'{3, 3}, '{3, 2}, '{2, 2}, '{2, 1}, '{1, 1}};
+    for (int i = 0; i < 5; i++) begin
+      int tw = 1 << sides[i][0];
+      int th = 1 << sides[i][1];
+      int rows = conv1 ? th : ceil_div(2 * th + 2, 4);
+      w_log = sides[i][0];
+      h_log = sides[i][1];
+      bank_cols = conv1 ? tw : ceil_div(2 * tw + 2, 4);
+      if (rows * bank_cols * cb <= 1024) return;
     end
   endfunction
 
@@ -327,18 +347,23 @@ module tb_seq;
     end
   endfunction
 
-  function automatic void build_passes(int h, int w, int pad, int c, int k);
-    int ho = pad ? h : h - 2;
-    int wo = pad ? w : w - 2;
-    int ty = ceil_div(ho, 2);
-    int tx = ceil_div(wo, 2);
+  // op: 0 and 1 are 3x3 layers with pad 0 and 1, 2 a 1x1 layer
+  function automatic void build_passes(int h, int w, int op, int c, int k);
+    bit conv1 = (op == 2);
+    int pad = (op == 1) ? 1 : 0;
+    int ho = (op == 0) ? h - 2 : h;
+    int wo = (op == 0) ? w - 2 : w;
+    int ty = conv1 ? ceil_div(ho, 4) : ceil_div(ho, 2);
+    int tx = conv1 ? ceil_div(wo, 4) : ceil_div(wo, 2);
     int cb = ceil_div(c, 8);
     int kb = ceil_div(k, 8);
     int nkb = group_kbs(cb);
     int w_log, h_log, ry, rx, side_w, side_h, code, y, x;
     passes.delete();
+    region_fills.delete();
     layer_cb = cb;
-    region_shape(cb, w_log, h_log);
+    layer_op = op;
+    region_shape(cb, conv1, w_log, h_log, layer_bank_cols);
     side_w = 1 << w_log;
     side_h = 1 << h_log;
     ry = ceil_div(ty, side_h);
@@ -353,9 +378,13 @@ module tb_seq;
       tx0 = rgx * side_w;
       th  = (ty - ty0 < side_h) ? ty - ty0 : side_h;
       tw  = (tx - tx0 < side_w) ? tx - tx0 : side_w;
+      if (conv1) region_fills.push_back('{4 * ty0, 4 * tx0, 4 * th, 4 * tw, 0, 0});
+      else region_fills.push_back('{2 * ty0 - pad, 2 * tx0 - pad, 2 * th + 2, 2 * tw + 2, 0, 0});
       for (int kb0 = 0; kb0 < kb; kb0 += nkb) begin
         pass_t p;
         p.ntiles = 0;
+        p.region_ty0 = ty0;
+        p.region_tx0 = tx0;
         p.kb0 = kb0;
         p.nkb = (kb - kb0 < nkb) ? kb - kb0 : nkb;
         for (int t = 0; t < 64; t++) begin
@@ -621,6 +650,9 @@ module tb_seq;
   // a failure the V fills and drains start again at the commit point, the
   // oldest pass not yet committed. A drain commits its pass when it ends with
   // no stop seen and no failure put in that pass since its last V fill.
+  int af_next;
+  bit refetch_expected;
+  fill_t refetch_fill;
   int vf_next;
   int dr_next;
   int dr_cur;
@@ -686,6 +718,7 @@ module tb_seq;
       if (job_valid && job_ready) begin
         job_on       <= 1'b1;
         stopped      <= 1'b0;
+        af_next      <= 0;
         vf_next      <= 0;
         dr_next      <= 0;
         commit_count <= 0;
@@ -720,6 +753,27 @@ module tb_seq;
               !raised || cycle >= last_item_cycle + 64, $sformatf(
               "command raised %0d cycles after the last item of a recovery", cycle - last_item_cycle
               ));
+        end
+
+        // Region fills in region order; a refetch rewrites one tile's patch
+        if (af_valid && af_ready) begin
+          fill_t f;
+          f = '{int'($signed(af_iy0)), int'($signed(af_ix0)), int'(af_rows), int'(af_cols),
+                int'(af_ly0), int'(af_lx0)};
+          if (refetch_expected && f == refetch_fill) begin
+            refetch_expected = 1'b0;
+          end else if (af_next < region_fills.size()) begin
+            check(f == region_fills[af_next], $sformatf(
+                  "region fill %0d: origin (%0d, %0d), %0d x %0d, local (%0d, %0d), expected (%0d, %0d), %0d x %0d",
+                  af_next, f.iy0, f.ix0, f.rows, f.cols, f.ly0, f.lx0, region_fills[af_next].iy0,
+                  region_fills[af_next].ix0, region_fills[af_next].rows,
+                  region_fills[af_next].cols));
+            af_next <= af_next + 1;
+          end else begin
+            check(0, $sformatf(
+                  "activation fill beyond the last region: origin (%0d, %0d), %0d x %0d, local (%0d, %0d)",
+                  f.iy0, f.ix0, f.rows, f.cols, f.ly0, f.lx0));
+          end
         end
 
         if (vf_valid && vf_ready) begin
@@ -834,11 +888,11 @@ module tb_seq;
     cl_err_pass      <= '0;
   endtask
 
-  task automatic start_job(int h, int w, int pad, int c, int k);
+  task automatic start_job(int h, int w, int op, int c, int k);
     logic [SK_DESC_W-1:0] d;
-    build_passes(h, w, pad, c, k);
+    build_passes(h, w, op, c, k);
     d = '0;
-    d[SK_DF_OP+:2] = pad ? SK_OP_CONV3_PAD1 : SK_OP_CONV3_PAD0;
+    d[SK_DF_OP+:2] = 2'(op);
     d[SK_DF_H+:SK_DIM_W] = SK_DIM_W'(h);
     d[SK_DF_W+:SK_DIM_W] = SK_DIM_W'(w);
     d[SK_DF_C+:SK_CH_W] = SK_CH_W'(c);
@@ -894,11 +948,16 @@ module tb_seq;
         ));
     check(logs.size() == failures, $sformatf(
           "%s: %0d log entries for %0d failures", name, logs.size(), failures));
+    check(af_next == region_fills.size() && !refetch_expected, $sformatf(
+          "%s: %0d of %0d region fills", name, af_next, region_fills.size()));
+    check(cfg_conv1 == (layer_op == 2) && int'(cfg_bank_cols) == layer_bank_cols, $sformatf(
+          "%s: cfg_conv1 %0d, cfg_bank_cols %0d, expected %0d", name, cfg_conv1, cfg_bank_cols,
+          layer_bank_cols));
     $display("%s: %0d passes written, %0d failures recovered", name, passes.size(), failures);
   endtask
 
-  task automatic run_clean(string name, int h, int w, int pad, int c, int k);
-    start_job(h, w, pad, c, k);
+  task automatic run_clean(string name, int h, int w, int op, int c, int k);
+    start_job(h, w, op, c, k);
     check_ok(name, 0);
     foreach (vf_fills[i])
       check(vf_fills[i] == 1, $sformatf("%s: pass %0d filled %0d times", name, i, vf_fills[i]));
@@ -1038,6 +1097,40 @@ module tb_seq;
     sp_err_addr  <= {8'd3, 8'd0, 16'(slot)};
     @(negedge clk);
     sp_err_valid <= 1'b0;
+  endtask
+
+  // Activation double error while pass p fills, with only its fill in
+  // flight, so that the read is tagged with its V half. No drain may run,
+  // because a double error during a drain holds back that drain's commit.
+  task automatic fail_act_ram(int p, int slot);
+    `WAIT_FOR(vf_cmds.size() == 1 && vf_cur == p && vf_cmds[0].half == vf_cur_half &&
+              !dr_busy && !dr_valid && fail_mark[p] == 1'b0)
+    mark_fail(p);
+    sp_err_valid <= 1'b1;
+    sp_err_src   <= SK_SRC_ACT_RAM;
+    sp_err_half  <= 1'b0;
+    sp_err_addr  <= {8'd6, 8'd0, 16'd9};
+    xf_act_slot  <= SK_SLOT_W'(slot);
+    @(negedge clk);
+    sp_err_valid <= 1'b0;
+  endtask
+
+  // The tile's 4 x 4 patch is refetched into the held half before the rerun:
+  // at (2 ty - pad, 2 tx - pad) for 3x3 layers and at (4 ty, 4 tx) for 1x1
+  task automatic recover_act(string name, int h, int w, int op, int c, int k, int p, int slot);
+    int ty, tx, ly, lx;
+    start_job(h, w, op, c, k);
+    ty = passes[p].ty[slot];
+    tx = passes[p].tx[slot];
+    ly = ty - passes[p].region_ty0;
+    lx = tx - passes[p].region_tx0;
+    if (op == 2) refetch_fill = '{4 * ty, 4 * tx, 4, 4, 4 * ly, 4 * lx};
+    else refetch_fill = '{2 * ty - op, 2 * tx - op, 4, 4, 2 * ly, 2 * lx};
+    refetch_expected = 1'b1;
+    fail_act_ram(p, slot);
+    check_ok(name, 1);
+    check_log(name, 0, p, slot, SK_SRC_ACT_RAM, SK_KIND_RAM_DBE, {8'd6, 8'd0, 16'd9});
+    check(vf_fills[p] >= 2, {name, ": the failing pass ran again"});
   endtask
 
   // One failure in one stage; the pass runs again and the job ends well
@@ -1213,6 +1306,7 @@ module tb_seq;
     read_lat_max      = 60;
     wo_hold           = 1'b0;
     expect_fault_stop = 1'b0;
+    refetch_expected  = 1'b0;
     clear_inputs();
     rst = 1'b1;
     repeat (8) @(negedge clk);
@@ -1231,6 +1325,15 @@ module tb_seq;
     run_clean("clean_small", 12, 12, 1, 8, 16);
     run_clean("clean_regions", 18, 18, 1, 16, 72);
     run_clean("clean_pad0", 9, 13, 0, 3, 9);
+
+    // 1x1 layers; the stubs take one chunk per pass, so CB stays at 8 or
+    // below and every region is 8X8
+    run_clean("conv1_small", 9, 11, 2, 8, 16);
+    run_clean("conv1_regions", 40, 36, 2, 64, 72);
+    run_clean("conv1_odd", 13, 35, 2, 20, 8);
+    run_clean("conv1_one_pixel", 1, 1, 2, 5, 3);
+    recover_act("recover_act_conv1", 22, 26, 2, 24, 16, 0, 7);
+    recover_act("recover_act_pad1", 14, 14, 1, 8, 16, 0, 7);
 
     recover_stage("vfill");
     recover_stage("accumulate");
