@@ -191,10 +191,9 @@ module sk_dma_wt (
 
   always @(posedge clk) begin
     if (accept) begin
-      half_reg  <= wf_half;
-      kb0_reg   <= wf_kb0;
-      nkb_reg   <= wf_nkb;
-      conv1_reg <= cfg_conv1;
+      half_reg <= wf_half;
+      kb0_reg  <= wf_kb0;
+      nkb_reg  <= wf_nkb;
     end
     if (state_reg == W_SETUP) begin
       nch_reg     <= nch_full[6:0];
@@ -219,6 +218,7 @@ module sk_dma_wt (
       with_rows_reg <= wf_rows;
       with_par_reg  <= wf_par;
       row0_reg      <= wf_row0;
+      conv1_reg     <= cfg_conv1;
     end
   end
 
