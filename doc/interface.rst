@@ -255,6 +255,10 @@ DATA1       31:0    Syndrome (checksum lane minus lane sum; for a RAM double err
                     the mask of the failing checks)
 ==========  ======  ===============================================================
 
+The tile is the index of a 2x2 output tile for a 3x3 layer and of a 4x4
+output tile for a 1x1 layer, whose tile (ty, tx) holds the outputs (4 ty + dy,
+4 tx + dx) for dy and dx from 0 to 3.
+
 DATA0 and DATA1 read zero while the log is empty, and ERRLOG_POP on an empty
 log does nothing. A push and a pop in the same cycle are both performed. A push
 does not change DATA0 and DATA1 while the log holds an entry. Failed descriptor
