@@ -611,7 +611,7 @@ module tb_seq;
     end
   end
 
-  // Output unit
+  // Output unit: one (slot, kb) every 2 cycles, or every 8 for a 1x1 layer
   always @(posedge clk) begin
     if (rst) begin
       dr_busy <= 1'b0;
@@ -620,7 +620,7 @@ module tb_seq;
       dr_done <= 1'b0;
       if (dr_valid && dr_ready) begin
         dr_busy  <= 1'b1;
-        dr_timer <= 2 * dr_ntiles * dr_nkb + $urandom_range(16, 8);
+        dr_timer <= ((layer_op == 2) ? 8 : 2) * dr_ntiles * dr_nkb + $urandom_range(16, 8);
       end else if (dr_busy) begin
         if (dr_timer == 0) begin
           dr_busy <= 1'b0;
