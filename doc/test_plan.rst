@@ -61,6 +61,17 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        V parity checks on forced flips in V (column
                                        0 included), partial sums and weights, the
                                        pass tag of every report
+dv/unit/out                            3x3 and 1x1 drains against the interface
+                                       specification's post-processing written again
+                                       in the testbench: every staging word written
+                                       and read back once, nothing outside the pass,
+                                       no report on clean data; a corrupted lane, a
+                                       wrong update count, a flip in the output
+                                       transform's copy of M and a staging double
+                                       error each give exactly the expected report;
+                                       resets in mid-drain with the next command
+                                       raised in the first cycle after reset; drain
+                                       length of 64 items
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill,

@@ -196,9 +196,10 @@ Drain           One (slot, kb) every 8 cycles. Y = M, with no A^T M A and no
                 pixels dx = 0 to 3 of tile row dy, channel j of pixel dx at
                 byte 8 dx + j, so a pass of 8 slots and 8 kbs fills all 256
                 words of a half. The output check compares the sum of the 8
-                channels entering post-processing with the checksum lane of
-                the same array, at full width. The lane and count checks and
-                the staging check are those of 3x3 layers
+                channels entering post-processing with the sum of the 8 data
+                lanes of the same array, at full width. The lane and count
+                checks are those of 3x3 layers. Each staging word is read
+                back between the drain's writes (section 4.11)
 Write-out       Pixel (4 ty + dy, 4 tx + dx) of a slot is written from staging
                 word ``(slot x 8 + kb_local) x 4 + dy``, bytes 8 dx to 8 dx + 7,
                 where it lies below Ho and Wo
@@ -512,7 +513,13 @@ the tile for channels 8 kb to 8 kb + 7, pixel p = 2 dy + dx at bytes ``8 p`` to
 ``8 p + 7``, channel j at byte ``8 p + j``. For every slot and every pixel with
 y = 2 ty + dy below Ho and x = 2 tx + dx below Wo the DMA writes the bytes of
 channels 8 wo_kb0 to min(K, 8 (wo_kb0 + wo_nkb)) - 1 to their NHWC addresses
-with byte strobes. ``wo_read_done`` pulses when the last staging word of the
+with byte strobes.
+
+A 1x1 slot (``cfg_conv1``) holds 16 pixels, y = 4 ty + dy and x = 4 tx + dx.
+The DMA writes it as up to four rows. Row dy takes the bytes of pixel dx from
+bytes ``8 dx`` to ``8 dx + 7`` of staging words ``(slot x 8 + kb_local) x 4 +
+dy``, one word per kb. Rows at or below Ho are skipped, and pixels at or right
+of Wo carry no strobe, as for 3x3 layers. The channel range is the same. ``wo_read_done`` pulses when the last staging word of the
 pass has been read (the staging half is then free) and ``wo_retired`` when the
 last write response of the pass has arrived. The DMA can accept the next
 write-out command after ``wo_read_done``; both pulses come in command order.
@@ -626,7 +633,26 @@ half ``dr_par_half``. One (slot, kb) is read from all 16 arrays every 2 cycles
 transformed and post-processed, and written to
 staging word ``slot x 8 + kb_local``. After the last write the output unit
 reads back every word written (``stg_ck_rd_*``). ``dr_done`` pulses when the
-check has ended. A double error in the check, a lane relation failure in a
+check has ended.
+
+A 1x1 drain (``cfg_conv1``) reads one (slot, kb) every 8 cycles. The item
+leaves the output transform as eight rows, row r holding pixels 2 r and 2 r +
+1 (arrays 2 r and 2 r + 1) for the 8 channels, with Y = M. The 16
+post-processing lanes of 3x3 layers take one row per cycle. Rows 2 dy and 2 dy
++ 1 form staging word ``(slot x 8 + kb_local) x 4 + dy``, so a word is written
+in every second cycle. The output check compares, for each row, the sum of Y
+over the 8 channels of each pixel with the sum of the 8 data lanes of its
+array, at full width, formed by the check's own adder tree.
+
+The staging half has a single port, and its bank holds one write until a
+cycle without a read (section 4.12). A 1x1 drain therefore reads each word
+back exactly 3 cycles after its write, in the free cycle between the next two
+writes. By then the word has left the held write for the RAM, so the check
+reads the RAM itself. A read-back after the last write would add 256 cycles
+to every 1x1 pass, against 512 cycles of array work for 8 cbs. The
+interleaved read-back adds only its tail, and a drain of 8 slots and 8 kbs
+takes 535 cycles from the cycle after the command is taken to ``dr_done``
+(``make test-unit``, ``dv/unit/out``). 3x3 drains keep the read-back after the last write. A double error in the check, a lane relation failure in a
 drained word or an update count differing from ``dr_cnt_expect`` is reported
 on ``out_err_*`` before ``dr_done``. The parameter read of an item comes 5 cycles
 after its accumulator read. ``dr_done`` comes one cycle after the last possible

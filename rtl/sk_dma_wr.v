@@ -5,6 +5,7 @@ module sk_dma_wr (
     clk,
     rst,
     abandon,
+    cfg_conv1,
     cfg_k,
     cfg_ho,
     cfg_wo,
@@ -51,10 +52,12 @@ module sk_dma_wr (
   localparam [2:0] S_SUM1 = 3'd4;
   localparam [2:0] S_SUM2 = 3'd5;
   localparam [2:0] S_SUM3 = 3'd6;
+  localparam [2:0] S_ROW = 3'd7;
 
   input wire clk;
   input wire rst;
   input wire abandon;
+  input wire cfg_conv1;
   input wire [SK_K_W-1:0] cfg_k;
   input wire [SK_DIM_W-1:0] cfg_ho;
   input wire [SK_DIM_W-1:0] cfg_wo;
@@ -98,10 +101,12 @@ module sk_dma_wr (
   reg  [          SK_NKB_W-1:0] nkb_reg;
   reg  [         SK_ADDR_W-1:0] base_reg;
   reg  [                   2:0] slot_reg;
+  reg  [                   1:0] dy_reg;
   reg                           read_done_reg;
 
   wire                          accept = wo_valid && ready_reg;
   wire                          last_slot = {1'b0, slot_reg} == ntiles_reg - 4'd1;
+  wire                          row_start = state_reg == S_SLOT || state_reg == S_ROW;
   wire [         SK_TILE_W-1:0] ty = ty_reg[slot_reg*SK_TILE_W+:SK_TILE_W];
   wire [         SK_TILE_W-1:0] tx = tx_reg[slot_reg*SK_TILE_W+:SK_TILE_W];
 
@@ -113,7 +118,8 @@ module sk_dma_wr (
   wire [            SK_K_W-1:0] nch_full = ch_lim - ch_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Output pixels of the tile that exist
+  // Output pixels of the tile that exist. A 1x1 slot is written as up to
+  // four rows dy of four pixels, and its last row is the last one below Ho.
   wire [          SK_DIM_W-1:0] y0 = {ty, 1'b0};
   wire [          SK_DIM_W-1:0] x0 = {tx, 1'b0};
   wire                          row0 = y0 < cfg_ho;
@@ -122,14 +128,37 @@ module sk_dma_wr (
   wire                          col1 = x0 + 1'b1 < cfg_wo;
   wire [                   3:0] pix_mask = {row1 && col1, row1 && col0, row0 && col1, row0 && col0};
 
+  wire [            SK_DIM_W:0] ho_ext = {1'b0, cfg_ho};
+  wire [            SK_DIM_W:0] wo_ext = {1'b0, cfg_wo};
+  wire [            SK_DIM_W:0] y1 = {ty, dy_reg};
+  wire [            SK_DIM_W:0] x1 = {tx, 2'd0};
+  wire                          row_last = !cfg_conv1 || dy_reg == 2'd3 || y1 + 1'b1 >= ho_ext;
+  wire [                   3:0] row_mask;
+
+  genvar dx;
+  generate
+    for (dx = 0; dx < 4; dx = dx + 1) begin : g_col
+      localparam [SK_DIM_W:0] DX = dx;
+      assign row_mask[dx] = x1 + DX < wo_ext;
+    end
+  endgenerate
+
   // =========================================================================
   // Tile offsets ty x 2 OUT_ROW_STRIDE and tx x 2 OUT_PIX_STRIDE
   // =========================================================================
-  wire                          mul_y_busy;
-  wire                          mul_x_busy;
-  wire [         SK_ADDR_W-1:0] offset_y;
-  wire [         SK_ADDR_W-1:0] offset_x;
-  wire                          mul_start = state_reg == S_SLOT;
+  wire mul_y_busy;
+  wire mul_x_busy;
+  wire [SK_ADDR_W-1:0] offset_y;
+  wire [SK_ADDR_W-1:0] offset_x;
+  wire mul_start = state_reg == S_SLOT;
+
+  // Tiles are 2 pixels apart, or 4 for 1x1 layers
+  wire [         SK_ADDR_W-1:0] rs_tile = cfg_conv1 ?
+      {{(SK_ADDR_W - SK_STRIDE_W - 2) {1'b0}}, cfg_out_rs, 2'd0} :
+      {{(SK_ADDR_W - SK_STRIDE_W - 1) {1'b0}}, cfg_out_rs, 1'b0};
+  wire [         SK_ADDR_W-1:0] ps_tile = cfg_conv1 ?
+      {{(SK_ADDR_W - SK_STRIDE_W - 2) {1'b0}}, cfg_out_ps, 2'd0} :
+      {{(SK_ADDR_W - SK_STRIDE_W - 1) {1'b0}}, cfg_out_ps, 1'b0};
 
   sk_dma_mul #(
       .AW(SK_ADDR_W),
@@ -138,7 +167,7 @@ module sk_dma_wr (
       .clk    (clk),
       .rst    (rst),
       .start  (mul_start),
-      .a      ({{(SK_ADDR_W - SK_STRIDE_W - 1) {1'b0}}, cfg_out_rs, 1'b0}),
+      .a      (rs_tile),
       .b      (ty),
       .busy   (mul_y_busy),
       .product(offset_y)
@@ -151,7 +180,7 @@ module sk_dma_wr (
       .clk    (clk),
       .rst    (rst),
       .start  (mul_start),
-      .a      ({{(SK_ADDR_W - SK_STRIDE_W - 1) {1'b0}}, cfg_out_ps, 1'b0}),
+      .a      (ps_tile),
       .b      (tx),
       .busy   (mul_x_busy),
       .product(offset_x)
@@ -173,6 +202,7 @@ module sk_dma_wr (
   reg rd_en_reg;
   reg [SK_STG_AW-1:0] rd_addr_reg;
   reg [3:0] rd_cnt_reg;
+  reg [2:0] rd_kb_reg;
   reg [3:0] ret_cnt_reg;
   reg [1:0] ret_valid_reg;
   reg [5:0] ret_word_reg;
@@ -184,6 +214,7 @@ module sk_dma_wr (
   wire reads_back = ret_cnt_reg == nkb_reg;
   wire [SK_ADDR_W-1:0] ps_ext = {{(SK_ADDR_W - SK_STRIDE_W) {1'b0}}, cfg_out_ps};
   wire [SK_ADDR_W-1:0] rs_ext = {{(SK_ADDR_W - SK_STRIDE_W) {1'b0}}, cfg_out_rs};
+  wire [SK_ADDR_W-1:0] ps2_ext = {{(SK_ADDR_W - SK_STRIDE_W - 1) {1'b0}}, cfg_out_ps, 1'b0};
 
   always @(posedge clk) begin
     if (rst || abandon) begin
@@ -200,12 +231,15 @@ module sk_dma_wr (
       case (state_reg)
         S_IDLE:  if (accept) state_reg <= S_SLOT;
         S_SLOT:  state_reg <= S_READ;
+        S_ROW:   state_reg <= S_READ;
         S_READ:  if (reads_back && !mul_y_busy && !mul_x_busy) state_reg <= S_SUM0;
         S_SUM0:  state_reg <= S_SUM1;
         S_SUM1:  state_reg <= S_SUM2;
         S_SUM2:  state_reg <= S_SUM3;
         S_SUM3: begin
-          if (last_slot) begin
+          if (!row_last) begin
+            state_reg <= S_ROW;
+          end else if (last_slot) begin
             read_done_reg <= 1'b1;
             state_reg     <= S_IDLE;
           end else begin
@@ -227,22 +261,33 @@ module sk_dma_wr (
       nkb_reg    <= wo_nkb;
       base_reg   <= cfg_out_addr + {{(SK_ADDR_W - SK_KB_W - 3) {1'b0}}, wo_kb0, 3'd0};
       slot_reg   <= 3'd0;
+      dy_reg     <= 2'd0;
     end else if (state_reg == S_SUM3) begin
-      slot_reg <= slot_reg + 3'd1;
+      if (row_last) begin
+        slot_reg <= slot_reg + 3'd1;
+        dy_reg   <= 2'd0;
+      end else begin
+        dy_reg <= dy_reg + 2'd1;
+      end
     end
 
-    if (state_reg == S_SLOT) begin
+    if (row_start) begin
       rd_cnt_reg  <= 4'd0;
       ret_cnt_reg <= 4'd0;
-      mask_reg    <= pix_mask;
+      mask_reg    <= cfg_conv1 ? row_mask : pix_mask;
       nch_reg     <= nch_full[6:0];
     end else begin
       if (rd_issue) rd_cnt_reg <= rd_cnt_reg + 4'd1;
       if (ret_valid_reg[1]) ret_cnt_reg <= ret_cnt_reg + 4'd1;
     end
 
-    if (rd_issue) rd_addr_reg <= {2'd0, slot_reg, rd_cnt_reg[2:0]};
-    ret_word_reg <= {ret_word_reg[2:0], rd_addr_reg[2:0]};
+    // Staging word slot x 8 + kb_local, or (slot x 8 + kb_local) x 4 + dy
+    if (rd_issue) begin
+      rd_addr_reg <= cfg_conv1 ? {slot_reg, rd_cnt_reg[2:0], dy_reg} :
+          {2'd0, slot_reg, rd_cnt_reg[2:0]};
+      rd_kb_reg <= rd_cnt_reg[2:0];
+    end
+    ret_word_reg <= {ret_word_reg[2:0], rd_kb_reg};
 
     // Staging word kb_local holds 8 channels of each of the 4 pixels
     if (ret_valid_reg[1]) begin : capture
@@ -252,18 +297,21 @@ module sk_dma_wr (
       end
     end
 
-    // Pixel addresses: base, + pixel stride, + row stride, + both
-    if (state_reg == S_SUM0) sum_reg <= base_reg + offset_y;
+    // Pixel addresses: base, + pixel stride, + row stride, + both. A 1x1
+    // row holds four pixels side by side, and each row starts one row
+    // stride below the last.
+    if (state_reg == S_SUM0) sum_reg <= (dy_reg == 2'd0) ? base_reg + offset_y : sum_reg + rs_ext;
     if (state_reg == S_SUM1) buf_addr_reg[0+:SK_ADDR_W] <= sum_reg + offset_x;
     if (state_reg == S_SUM2) begin
-      buf_addr_reg[SK_ADDR_W+:SK_ADDR_W]   <= buf_addr_reg[0+:SK_ADDR_W] + ps_ext;
-      buf_addr_reg[2*SK_ADDR_W+:SK_ADDR_W] <= buf_addr_reg[0+:SK_ADDR_W] + rs_ext;
+      buf_addr_reg[SK_ADDR_W+:SK_ADDR_W] <= buf_addr_reg[0+:SK_ADDR_W] + ps_ext;
+      buf_addr_reg[2*SK_ADDR_W+:SK_ADDR_W] <= buf_addr_reg[0+:SK_ADDR_W] +
+          (cfg_conv1 ? ps2_ext : rs_ext);
     end
     if (state_reg == S_SUM3) begin
       buf_addr_reg[3*SK_ADDR_W+:SK_ADDR_W] <= buf_addr_reg[2*SK_ADDR_W+:SK_ADDR_W] + ps_ext;
       buf_mask_reg <= mask_reg;
       buf_nch_reg <= nch_reg;
-      buf_last_reg <= last_slot;
+      buf_last_reg <= last_slot && row_last;
     end
   end
 

@@ -4,6 +4,7 @@
 module sk_out (
     clk,
     rst,
+    cfg_conv1,
     cfg_relu,
     cfg_k,
     dr_valid,
@@ -45,6 +46,7 @@ module sk_out (
 
   input wire clk;
   input wire rst;
+  input wire cfg_conv1;
   input wire cfg_relu;
   input wire [SK_K_W-1:0] cfg_k;
   input wire dr_valid;
@@ -84,6 +86,7 @@ module sk_out (
   // =========================================================================
   localparam integer KBL_W = 3;  // kb within the k-group
   localparam integer ITEM_W = SK_SLOT_W + KBL_W;  // slot x 8 + kb_local
+  localparam integer ROW_W = 3;  // output row of an item
   localparam integer ROW_N = 2 * SK_NCOL;
   localparam integer M_W = SK_NARR * SK_NCOL * SK_ACC_W;
 
@@ -128,8 +131,8 @@ module sk_out (
   reg  [SK_SLOT_W-1:0] slot_next;
   reg  [    KBL_W-1:0] kb_reg;
   reg  [    KBL_W-1:0] kb_next;
-  reg                  phase_reg;
-  reg                  phase_next;
+  reg  [          2:0] phase_reg;
+  reg  [          2:0] phase_next;
   reg  [          1:0] gap_reg;
   reg  [          1:0] gap_next;
   reg                  rd_issue;
@@ -141,6 +144,8 @@ module sk_out (
   wire                 last_slot = ({1'b0, slot_reg} == ntiles_reg - 4'd1) | (&slot_reg);
   wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1) | (&kb_reg);
   wire                 last_item = last_slot & last_kb;
+  wire [          2:0] last_phase = cfg_conv1 ? 3'd7 : 3'd1;
+  wire [    ROW_W-1:0] last_row = cfg_conv1 ? 3'd7 : 3'd1;
   wire                 wr_last;
   wire                 ck_last_sample;
 
@@ -160,20 +165,22 @@ module sk_out (
           state_next = ST_DRAIN;
           slot_next  = {SK_SLOT_W{1'b0}};
           kb_next    = {KBL_W{1'b0}};
-          phase_next = 1'b0;
+          phase_next = 3'd0;
         end
       end
 
+      // One item every 2 cycles, or every 8 for 1x1 layers
       ST_DRAIN: begin
-        phase_next = ~phase_reg;
-        if (!phase_reg) begin
+        phase_next = (phase_reg == last_phase) ? 3'd0 : phase_reg + 3'd1;
+        if (phase_reg == 3'd0) begin
           rd_issue = 1'b1;
         end
       end
 
+      // The 1x1 read-back runs between the writes, so only its tail is left
       ST_WAIT: begin
         if (wr_last) begin
-          state_next = ST_CHECK;
+          state_next = cfg_conv1 ? ST_FLUSH : ST_CHECK;
           gap_next   = CHECK_GAP[1:0];
         end
       end
@@ -228,7 +235,7 @@ module sk_out (
       dr_done_reg  <= 1'b0;
       slot_reg     <= {SK_SLOT_W{1'b0}};
       kb_reg       <= {KBL_W{1'b0}};
-      phase_reg    <= 1'b0;
+      phase_reg    <= 3'd0;
       gap_reg      <= 2'd0;
     end else begin
       state_reg    <= state_next;
@@ -408,39 +415,40 @@ module sk_out (
   // =========================================================================
 
   wire                     xf_y_valid;
-  wire                     xf_y_row;
+  wire [        ROW_W-1:0] xf_y_row;
   wire [ ROW_N*SK_Y_W-1:0] xf_y_data;
   wire                     xf_q_valid;
-  wire                     xf_q_row;
+  wire [        ROW_W-1:0] xf_q_row;
   wire [        TAG_W-1:0] xf_q_tag;
   wire [ROW_N*SK_YQ_W-1:0] xf_q_data;
 
   sk_out_xform #(
       .TAG_W(TAG_W)
   ) u_xform (
-      .clk     (clk),
-      .rst     (rst),
-      .in_valid(acc_capture),
-      .in_tag  (acc_tag),
-      .in_m    (acc_lanes),
-      .y_valid (xf_y_valid),
-      .y_row   (xf_y_row),
-      .y_data  (xf_y_data),
-      .q_valid (xf_q_valid),
-      .q_row   (xf_q_row),
-      .q_tag   (xf_q_tag),
-      .q_data  (xf_q_data)
+      .clk      (clk),
+      .rst      (rst),
+      .cfg_conv1(cfg_conv1),
+      .in_valid (acc_capture),
+      .in_tag   (acc_tag),
+      .in_m     (acc_lanes),
+      .y_valid  (xf_y_valid),
+      .y_row    (xf_y_row),
+      .y_data   (xf_y_data),
+      .q_valid  (xf_q_valid),
+      .q_row    (xf_q_row),
+      .q_tag    (xf_q_tag),
+      .q_data   (xf_q_data)
   );
 
   // =========================================================================
   // Post-processing
   // =========================================================================
   wire                    rq_valid;
-  wire [         TAG_W:0] rq_tag;
+  wire [ TAG_W+ROW_W-1:0] rq_tag;
   wire [ROW_N*SK_D_W-1:0] rq_byte;
 
   sk_requant #(
-      .TAG_W(TAG_W + 1)
+      .TAG_W(TAG_W + ROW_W)
   ) u_requant (
       .clk      (clk),
       .rst      (rst),
@@ -459,7 +467,8 @@ module sk_out (
   // =========================================================================
   // Staging write
   // =========================================================================
-  wire                    rq_row = rq_tag[TAG_W];
+  wire [       ROW_W-1:0] rq_row = rq_tag[TAG_W+:ROW_W];
+  wire                    rq_odd = rq_row[0];
   wire                    rq_last = rq_tag[TAG_LAST];
   wire [     SK_NCOL-1:0] rq_mask = rq_tag[TAG_MASK+:SK_NCOL];
   wire [ROW_N*SK_D_W-1:0] row_bytes;
@@ -472,29 +481,32 @@ module sk_out (
   endgenerate
 
   reg [ROW_N*SK_D_W-1:0] row0_reg;
-  reg                    stg_wr_en_reg;
-  reg                    wr_last_reg;
-  reg [   SK_STG_AW-1:0] stg_wr_addr_reg;
-  reg [   SK_STG_DW-1:0] stg_wr_data_reg;
+  reg stg_wr_en_reg;
+  reg wr_last_reg;
+  reg [SK_STG_AW-1:0] stg_wr_addr_reg;
+  reg [SK_STG_DW-1:0] stg_wr_data_reg;
+
+  // Staging word slot x 8 + kb_local, or (slot x 8 + kb_local) x 4 + dy
+  wire [ITEM_W-1:0] rq_item = {rq_tag[TAG_SLOT+:SK_SLOT_W], rq_tag[TAG_KB+:KBL_W]};
+  wire [   SK_STG_AW-1:0] rq_addr = cfg_conv1 ? {rq_item, rq_row[ROW_W-1:1]} :
+      {{(SK_STG_AW - ITEM_W) {1'b0}}, rq_item};
 
   always @(posedge clk) begin
     if (rst) begin
       stg_wr_en_reg <= 1'b0;
       wr_last_reg   <= 1'b0;
     end else begin
-      stg_wr_en_reg <= rq_valid & rq_row;
-      wr_last_reg   <= rq_valid & rq_row & rq_last;
+      stg_wr_en_reg <= rq_valid & rq_odd;
+      wr_last_reg   <= rq_valid & rq_odd & rq_last & (rq_row == last_row);
     end
   end
 
   always @(posedge clk) begin
-    if (rq_valid && !rq_row) begin
+    if (rq_valid && !rq_odd) begin
       row0_reg <= row_bytes;
     end
-    if (rq_valid && rq_row) begin
-      stg_wr_addr_reg <= {
-        {(SK_STG_AW - ITEM_W) {1'b0}}, rq_tag[TAG_SLOT+:SK_SLOT_W], rq_tag[TAG_KB+:KBL_W]
-      };
+    if (rq_valid && rq_odd) begin
+      stg_wr_addr_reg <= rq_addr;
       stg_wr_data_reg <= {row_bytes, row0_reg};
     end
   end
@@ -508,42 +520,61 @@ module sk_out (
   // =========================================================================
   // Staging check
   // =========================================================================
-  reg                     ck_rd_en_reg;
-  reg [       ITEM_W-1:0] ck_rd_addr_reg;
-  reg                     ck_last_reg;
-  reg [       RD_LAT-1:0] ck_pipe_valid;
-  reg [       RD_LAT-1:0] ck_pipe_last;
-  reg [RD_LAT*ITEM_W-1:0] ck_pipe_addr;
+  // A 1x1 drain writes every second cycle, so each word is read back 3
+  // cycles after its write, between the next two writes. The word has then
+  // left the bank's write buffer for the RAM.
+  localparam integer CK_DLY = 2;
+
+  reg  [          CK_DLY-1:0] wr_dly_valid;
+  reg  [          CK_DLY-1:0] wr_dly_last;
+  reg  [CK_DLY*SK_STG_AW-1:0] wr_dly_addr;
+  reg                         ck_rd_en_reg;
+  reg  [       SK_STG_AW-1:0] ck_rd_addr_reg;
+  reg                         ck_last_reg;
+  reg  [          RD_LAT-1:0] ck_pipe_valid;
+  reg  [          RD_LAT-1:0] ck_pipe_last;
+  reg  [RD_LAT*SK_STG_AW-1:0] ck_pipe_addr;
+
+  wire                        ck_follow = cfg_conv1 & wr_dly_valid[CK_DLY-1];
 
   always @(posedge clk) begin
     if (rst) begin
+      wr_dly_valid  <= {CK_DLY{1'b0}};
+      wr_dly_last   <= {CK_DLY{1'b0}};
       ck_rd_en_reg  <= 1'b0;
       ck_last_reg   <= 1'b0;
       ck_pipe_valid <= {RD_LAT{1'b0}};
       ck_pipe_last  <= {RD_LAT{1'b0}};
     end else begin
-      ck_rd_en_reg  <= ck_issue;
-      ck_last_reg   <= ck_issue & last_item;
+      wr_dly_valid  <= {wr_dly_valid[CK_DLY-2:0], stg_wr_en_reg};
+      wr_dly_last   <= {wr_dly_last[CK_DLY-2:0], wr_last_reg};
+      ck_rd_en_reg  <= ck_issue | ck_follow;
+      ck_last_reg   <= (ck_issue & last_item) | (ck_follow & wr_dly_last[CK_DLY-1]);
       ck_pipe_valid <= {ck_pipe_valid[RD_LAT-2:0], ck_rd_en_reg};
       ck_pipe_last  <= {ck_pipe_last[RD_LAT-2:0], ck_last_reg};
     end
   end
 
   always @(posedge clk) begin
+    wr_dly_addr <= {wr_dly_addr[(CK_DLY-1)*SK_STG_AW-1:0], stg_wr_addr_reg};
     if (ck_issue) begin
-      ck_rd_addr_reg <= {slot_reg, kb_reg};
+      ck_rd_addr_reg <= {{(SK_STG_AW - ITEM_W) {1'b0}}, slot_reg, kb_reg};
+    end else if (ck_follow) begin
+      ck_rd_addr_reg <= wr_dly_addr[(CK_DLY-1)*SK_STG_AW+:SK_STG_AW];
     end
-    ck_pipe_addr <= {ck_pipe_addr[(RD_LAT-1)*ITEM_W-1:0], ck_rd_addr_reg};
+    ck_pipe_addr <= {ck_pipe_addr[(RD_LAT-1)*SK_STG_AW-1:0], ck_rd_addr_reg};
   end
 
-  wire              ck_sample = ck_pipe_valid[RD_LAT-1];
-  wire [ITEM_W-1:0] ck_addr = ck_pipe_addr[(RD_LAT-1)*ITEM_W+:ITEM_W];
-  wire              stg_dbe = ck_sample & stg_ck_rd_dbe;
+  wire ck_sample = ck_pipe_valid[RD_LAT-1];
+  wire [SK_STG_AW-1:0] ck_addr = ck_pipe_addr[(RD_LAT-1)*SK_STG_AW+:SK_STG_AW];
+  wire [SK_SLOT_W-1:0] ck_slot = cfg_conv1 ? ck_addr[SK_STG_AW-1-:SK_SLOT_W] :
+      ck_addr[KBL_W+:SK_SLOT_W];
+  wire stg_dbe = ck_sample & stg_ck_rd_dbe;
 
   assign ck_last_sample = ck_pipe_last[RD_LAT-1];
   assign stg_ck_rd_en   = ck_rd_en_reg;
   assign stg_ck_rd_half = stg_half_reg;
-  assign stg_ck_rd_addr = {{(SK_STG_AW - ITEM_W) {1'b0}}, ck_rd_addr_reg};
+  assign stg_ck_rd_addr = ck_rd_addr_reg;
 
   // =========================================================================
   // Checks and fault report
@@ -557,6 +588,7 @@ module sk_out (
   sk_out_check u_check (
       .clk         (clk),
       .rst         (rst),
+      .cfg_conv1   (cfg_conv1),
       .cnt_expect  (cnt_expect_reg),
       .in_valid    (acc_capture),
       .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
@@ -595,8 +627,8 @@ module sk_out (
     end else begin
       out_err_src_reg      <= SK_SRC_STG_RAM;
       out_err_kind_reg     <= SK_KIND_RAM_DBE;
-      out_err_slot_reg     <= ck_addr[KBL_W+:SK_SLOT_W];
-      out_err_syndrome_reg <= {{(32 - ITEM_W) {1'b0}}, ck_addr};
+      out_err_slot_reg     <= ck_slot;
+      out_err_syndrome_reg <= {{(32 - SK_STG_AW) {1'b0}}, ck_addr};
     end
   end
 

@@ -4,6 +4,7 @@
 module sk_out_check (
     clk,
     rst,
+    cfg_conv1,
     cnt_expect,
     in_valid,
     in_slot,
@@ -34,15 +35,17 @@ module sk_out_check (
   localparam integer Z1_W = SK_Y_W + 1;
   localparam integer Z2_W = SK_Y_W + 2;
   localparam integer DIFF_W = REF_W + 1;
+  localparam integer ROW_W = 3;
 
   input wire clk;
   input wire rst;
+  input wire cfg_conv1;
   input wire [SK_CNT_W-1:0] cnt_expect;
   input wire in_valid;
   input wire [SK_SLOT_W-1:0] in_slot;
   input wire [SK_NARR*SK_ACCB_DW-1:0] in_word;
   input wire y_valid;
-  input wire y_row;
+  input wire [ROW_W-1:0] y_row;
   input wire [ROW_N*SK_Y_W-1:0] y_data;
   output reg err_valid;
   output reg [SK_SRC_W-1:0] err_src;
@@ -53,15 +56,15 @@ module sk_out_check (
   // =========================================================================
   // Stage control
   // =========================================================================
-  reg       l1_valid_reg;
-  reg       l2_valid_reg;
-  reg       l3_valid_reg;
-  reg       x1_valid_reg;
-  reg       x2_valid_reg;
-  reg       x3_valid_reg;
-  reg       x4_valid_reg;
-  reg [2:0] z_valid_reg;
-  reg [2:0] z_row_reg;
+  reg               l1_valid_reg;
+  reg               l2_valid_reg;
+  reg               l3_valid_reg;
+  reg               x1_valid_reg;
+  reg               x2_valid_reg;
+  reg               x3_valid_reg;
+  reg               x4_valid_reg;
+  reg [        2:0] z_valid_reg;
+  reg [3*ROW_W-1:0] z_row_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -73,7 +76,7 @@ module sk_out_check (
       x3_valid_reg <= 1'b0;
       x4_valid_reg <= 1'b0;
       z_valid_reg  <= 3'b000;
-      z_row_reg    <= 3'b000;
+      z_row_reg    <= {(3 * ROW_W) {1'b0}};
     end else begin
       l1_valid_reg <= in_valid;
       l2_valid_reg <= l1_valid_reg;
@@ -83,7 +86,7 @@ module sk_out_check (
       x3_valid_reg <= x2_valid_reg;
       x4_valid_reg <= x3_valid_reg;
       z_valid_reg  <= {z_valid_reg[1:0], y_valid};
-      z_row_reg    <= {z_row_reg[1:0], y_row};
+      z_row_reg    <= {z_row_reg[2*ROW_W-1:0], y_row};
     end
   end
 
@@ -231,19 +234,21 @@ module sk_out_check (
   // Reference transform of the lane sums
   // =========================================================================
   // Yref = A^T S A at full width, S the 4x4 matrix of lane sums. It is held
-  // one extra cycle so that it meets both rows of the Y sums.
-  reg [ 4*X1_W-1:0] x1_add_reg;
-  reg [ 4*X1_W-1:0] x1_sub_reg;
-  reg [ 4*LS_W-1:0] x1_s0_reg;
-  reg [ 4*LS_W-1:0] x1_s3_reg;
-  reg [ 4*X2_W-1:0] x2_t0_reg;
-  reg [ 4*X2_W-1:0] x2_t1_reg;
-  reg [ 2*X3_W-1:0] x3_add_reg;
-  reg [ 2*X3_W-1:0] x3_sub_reg;
-  reg [ 2*X2_W-1:0] x3_c0_reg;
-  reg [ 2*X2_W-1:0] x3_c3_reg;
-  reg [4*REF_W-1:0] x4_ref_reg;
-  reg [4*REF_W-1:0] ref_hold_reg;
+  // one extra cycle so that it meets both rows of the Y sums. For 1x1 layers
+  // A is the identity, and the hold takes the 16 lane sums themselves, which
+  // meet the eight rows of the item. Entry 2 r + dx serves row r, pixel dx.
+  reg [       4*X1_W-1:0] x1_add_reg;
+  reg [       4*X1_W-1:0] x1_sub_reg;
+  reg [       4*LS_W-1:0] x1_s0_reg;
+  reg [       4*LS_W-1:0] x1_s3_reg;
+  reg [       4*X2_W-1:0] x2_t0_reg;
+  reg [       4*X2_W-1:0] x2_t1_reg;
+  reg [       2*X3_W-1:0] x3_add_reg;
+  reg [       2*X3_W-1:0] x3_sub_reg;
+  reg [       2*X2_W-1:0] x3_c0_reg;
+  reg [       2*X2_W-1:0] x3_c3_reg;
+  reg [      4*REF_W-1:0] x4_ref_reg;
+  reg [SK_NARR*REF_W-1:0] ref_hold_reg;
 
   genvar cc;
   genvar r;
@@ -307,9 +312,20 @@ module sk_out_check (
           x4_ref_reg[(2*r+0)*REF_W+:REF_W] <= {{2{c0[X2_W-1]}}, c0} + {add[X3_W-1], add};
           x4_ref_reg[(2*r+1)*REF_W+:REF_W] <= {sub[X3_W-1], sub} - {{2{c3[X2_W-1]}}, c3};
         end
+      end
+    end
+
+    for (p = 0; p < SK_NARR; p = p + 1) begin : g_ref_hold
+      wire [ LS_W-1:0] sum = l3_sum_reg[p*LS_W+:LS_W];
+      wire [REF_W-1:0] sum_x = {{(REF_W - LS_W) {sum[LS_W-1]}}, sum};
+
+      always @(posedge clk) begin
         if (x4_valid_reg) begin
-          ref_hold_reg[(2*r+0)*REF_W+:REF_W] <= x4_ref_reg[(2*r+0)*REF_W+:REF_W];
-          ref_hold_reg[(2*r+1)*REF_W+:REF_W] <= x4_ref_reg[(2*r+1)*REF_W+:REF_W];
+          if (cfg_conv1) begin
+            ref_hold_reg[p*REF_W+:REF_W] <= sum_x;
+          end else if (p < 4) begin
+            ref_hold_reg[p*REF_W+:REF_W] <= x4_ref_reg[(p%4)*REF_W+:REF_W];
+          end
         end
       end
     end
@@ -360,9 +376,9 @@ module sk_out_check (
       end
 
       // Compare with Yref at full width
-      wire [REF_W-1:0] y_sum = z3_sum_reg[dx*REF_W+:REF_W];
-      wire [REF_W-1:0] y_ref = z_row_reg[2] ? ref_hold_reg[(2+dx)*REF_W+:REF_W] :
-          ref_hold_reg[dx*REF_W+:REF_W];
+      wire [ REF_W-1:0] y_sum = z3_sum_reg[dx*REF_W+:REF_W];
+      wire [ ROW_W-1:0] z_row = z_row_reg[2*ROW_W+:ROW_W];
+      wire [ REF_W-1:0] y_ref = ref_hold_reg[(2*z_row+dx)*REF_W+:REF_W];
       wire [DIFF_W-1:0] diff = {y_sum[REF_W-1], y_sum} - {y_ref[REF_W-1], y_ref};
 
       always @(posedge clk) begin

@@ -6,6 +6,7 @@ module sk_out_xform #(
 ) (
     clk,
     rst,
+    cfg_conv1,
     in_valid,
     in_tag,
     in_m,
@@ -27,17 +28,19 @@ module sk_out_xform #(
   localparam integer A_W = SK_ACC_W + 1;  // M1 +- M2
   localparam integer T_W = SK_ACC_W + 2;  // row of A^T M
   localparam integer S_W = SK_ACC_W + 3;  // T1 +- T2
+  localparam integer ROW_W = 3;  // output row of an item, up to 8 for 1x1
 
   input wire clk;
   input wire rst;
+  input wire cfg_conv1;
   input wire in_valid;
   input wire [TAG_W-1:0] in_tag;
   input wire [M_W-1:0] in_m;
   output wire y_valid;
-  output wire y_row;
+  output wire [ROW_W-1:0] y_row;
   output wire [ROW_N*SK_Y_W-1:0] y_data;
   output wire q_valid;
-  output wire q_row;
+  output wire [ROW_W-1:0] q_row;
   output wire [TAG_W-1:0] q_tag;
   output wire [ROW_N*SK_YQ_W-1:0] q_data;
 
@@ -46,7 +49,8 @@ module sk_out_xform #(
   // =========================================================================
   // An item is held in m_reg for two cycles. Row 0 of Y (pixels 0 and 1) is
   // formed from it in the first cycle and row 1 in the second, so every later
-  // stage carries one output row per cycle.
+  // stage carries one output row per cycle. A 1x1 item is held for eight
+  // cycles, and row r carries the pixels of arrays 2 r and 2 r + 1.
   localparam integer ST_M = 0;
   localparam integer ST_R1 = 1;
   localparam integer ST_R2 = 2;
@@ -55,19 +59,23 @@ module sk_out_xform #(
   localparam integer ST_Q = 5;
   localparam integer NST = 6;
 
-  reg [      NST-1:0] valid_reg;
-  reg [      NST-1:0] row_reg;
-  reg [NST*TAG_W-1:0] tag_reg;
+  reg  [      NST-1:0] valid_reg;
+  reg  [NST*ROW_W-1:0] row_reg;
+  reg  [NST*TAG_W-1:0] tag_reg;
+
+  wire [    ROW_W-1:0] m_row = row_reg[ST_M*ROW_W+:ROW_W];
+  wire [    ROW_W-1:0] last_row = cfg_conv1 ? {ROW_W{1'b1}} : {{(ROW_W - 1) {1'b0}}, 1'b1};
+  wire                 m_hold = valid_reg[ST_M] & (m_row != last_row);
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {NST{1'b0}};
-      row_reg   <= {NST{1'b0}};
+      row_reg   <= {(NST * ROW_W) {1'b0}};
     end else begin
-      valid_reg[ST_M]    <= in_valid | (valid_reg[ST_M] & ~row_reg[ST_M]);
-      row_reg[ST_M]      <= ~in_valid & valid_reg[ST_M] & ~row_reg[ST_M];
+      valid_reg[ST_M] <= in_valid | m_hold;
+      row_reg[ST_M*ROW_W+:ROW_W] <= (~in_valid & m_hold) ? m_row + 1'b1 : {ROW_W{1'b0}};
       valid_reg[NST-1:1] <= valid_reg[NST-2:0];
-      row_reg[NST-1:1]   <= row_reg[NST-2:0];
+      row_reg[NST*ROW_W-1:ROW_W] <= row_reg[(NST-1)*ROW_W-1:0];
     end
   end
 
@@ -89,8 +97,7 @@ module sk_out_xform #(
     end
   endgenerate
 
-  wire m_row = row_reg[ST_M];
-  wire r1_row = row_reg[ST_R1];
+  wire r1_row = row_reg[ST_R1*ROW_W];
 
   // =========================================================================
   // Accumulator values
@@ -128,10 +135,18 @@ module sk_out_xform #(
         wire [T_W-1:0] a_x = {a[A_W-1], a};
         wire [T_W-1:0] b_x = {{2{b[SK_ACC_W-1]}}, b};
 
+        // 1x1 pixel of array 2 r + c, for columns 0 and 1
+        localparam integer PICK = c % 2;
+        wire [3:0] pixel_array = {m_row, PICK[0]};
+        wire [SK_ACC_W-1:0] pixel = m_reg[(pixel_array*SK_NCOL+j)*SK_ACC_W+:SK_ACC_W];
+
         // Row 0 is M0 + M1 + M2, row 1 is M1 - M2 - M3
         always @(posedge clk) begin
           if (valid_reg[ST_M]) begin
-            if (m_row) begin
+            if (cfg_conv1) begin
+              r1_a_reg[c*A_W+:A_W] <= {A_W{1'b0}};
+              r1_b_reg[c*SK_ACC_W+:SK_ACC_W] <= (c < 2) ? pixel : {SK_ACC_W{1'b0}};
+            end else if (m_row[0]) begin
               r1_a_reg[c*A_W+:A_W] <= m1_x - m2_x;
               r1_b_reg[c*SK_ACC_W+:SK_ACC_W] <= m3;
             end else begin
@@ -143,7 +158,7 @@ module sk_out_xform #(
 
         always @(posedge clk) begin
           if (valid_reg[ST_R1]) begin
-            if (r1_row) begin
+            if (r1_row && !cfg_conv1) begin
               r2_t_reg[c*T_W+:T_W] <= a_x - b_x;
             end else begin
               r2_t_reg[c*T_W+:T_W] <= a_x + b_x;
@@ -152,7 +167,8 @@ module sk_out_xform #(
         end
       end
 
-      // Columns: Y0 = T0 + T1 + T2, Y1 = T1 - T2 - T3
+      // Columns: Y0 = T0 + T1 + T2, Y1 = T1 - T2 - T3. A 1x1 row passes its
+      // two pixels in T0 and T1, the latter through the T3 register.
       wire [T_W-1:0] t0 = r2_t_reg[0*T_W+:T_W];
       wire [T_W-1:0] t1 = r2_t_reg[1*T_W+:T_W];
       wire [T_W-1:0] t2 = r2_t_reg[2*T_W+:T_W];
@@ -170,7 +186,7 @@ module sk_out_xform #(
           c1_sum_reg  <= t1_x + t2_x;
           c1_diff_reg <= t1_x - t2_x;
           c1_t0_reg   <= t0;
-          c1_t3_reg   <= t3;
+          c1_t3_reg   <= cfg_conv1 ? t1 : t3;
         end
       end
 
@@ -184,12 +200,12 @@ module sk_out_xform #(
 
       always @(posedge clk) begin
         if (valid_reg[ST_C1]) begin
-          y0_reg <= t0_x + sum_x;
-          y1_reg <= diff_x - t3_x;
+          y0_reg <= cfg_conv1 ? t0_x : t0_x + sum_x;
+          y1_reg <= cfg_conv1 ? t3_x : diff_x - t3_x;
         end
       end
 
-      // (Y + 2) >>> 2 is Y >>> 2 plus bit 1 of Y
+      // (Y + 2) >>> 2 is Y >>> 2 plus bit 1 of Y, and a 1x1 Y is taken whole
       wire [SK_YQ_W-1:0] y0_round = {{(SK_YQ_W - 1) {1'b0}}, y0_reg[1]};
       wire [SK_YQ_W-1:0] y1_round = {{(SK_YQ_W - 1) {1'b0}}, y1_reg[1]};
 
@@ -198,8 +214,8 @@ module sk_out_xform #(
 
       always @(posedge clk) begin
         if (valid_reg[ST_Y]) begin
-          q0_reg <= y0_reg[SK_Y_W-1:2] + y0_round;
-          q1_reg <= y1_reg[SK_Y_W-1:2] + y1_round;
+          q0_reg <= cfg_conv1 ? y0_reg[SK_YQ_W-1:0] : y0_reg[SK_Y_W-1:2] + y0_round;
+          q1_reg <= cfg_conv1 ? y1_reg[SK_YQ_W-1:0] : y1_reg[SK_Y_W-1:2] + y1_round;
         end
       end
 
@@ -215,9 +231,9 @@ module sk_out_xform #(
   // Outputs
   // =========================================================================
   assign y_valid = valid_reg[ST_Y];
-  assign y_row   = row_reg[ST_Y];
+  assign y_row   = row_reg[ST_Y*ROW_W+:ROW_W];
   assign q_valid = valid_reg[ST_Q];
-  assign q_row   = row_reg[ST_Q];
+  assign q_row   = row_reg[ST_Q*ROW_W+:ROW_W];
   assign q_tag   = tag_reg[ST_Q*TAG_W+:TAG_W];
 
 endmodule

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster, sequencer)
+# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster, output, sequencer)
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -14,9 +14,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank xform cluster seq
+.PHONY: all secded spad_bank xform cluster out seq
 
-all: secded spad_bank xform cluster seq
+all: secded spad_bank xform cluster out seq
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -48,6 +48,14 @@ cluster:
 	  rtl/chk/sk_cluster_chk.sv dv/unit/cluster/tb_cluster.sv
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster/rowan)
+
+out:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_out -Mdir $(BUILD)/out \
+	  -f dv/unit/out/tb_out.f
+	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/out/oak)
+	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out/pine)
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_dma_wr -Mdir $(BUILD)/dma_wr -f dv/unit/out/tb_dma_wr.f
+	$(call run_unit,$(BUILD)/dma_wr/Vtb_dma_wr +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/dma_wr/oak)
 
 # A case listed in the known issues may fail; its result is printed and the
 # target goes on. Any other failure stops the target.

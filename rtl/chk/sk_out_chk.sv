@@ -4,6 +4,7 @@
 module sk_out_chk (
     clk,
     rst,
+    cfg_conv1,
     dr_valid,
     dr_ready,
     dr_acc_half,
@@ -38,6 +39,7 @@ module sk_out_chk (
 
   input logic clk;
   input logic rst;
+  input logic cfg_conv1;
   input logic dr_valid;
   input logic dr_ready;
   input logic dr_acc_half;
@@ -62,7 +64,7 @@ module sk_out_chk (
   input logic [SK_SLOT_W-1:0] out_err_slot;
   input logic [31:0] out_err_syndrome;
   input logic xf_q_valid;
-  input logic xf_q_row;
+  input logic [2:0] xf_q_row;
   input logic par_load;
 
   // =========================================================================
@@ -74,6 +76,7 @@ module sk_out_chk (
   logic [8:0] wr_count;
   logic [8:0] ck_count;
   logic [3:0] wr_age;
+  logic [3:0] rd_age;
 
   wire        accept = dr_valid && dr_ready;
 
@@ -85,6 +88,7 @@ module sk_out_chk (
       wr_count <= 9'd0;
       ck_count <= 9'd0;
       wr_age   <= 4'hf;
+      rd_age   <= 4'hf;
     end else begin
       if (accept) begin
         busy     <= 1'b1;
@@ -104,12 +108,24 @@ module sk_out_chk (
       end else if (wr_age != 4'hf) begin
         wr_age <= wr_age + 4'd1;
       end
+      if (dacc_rd_en) begin
+        rd_age <= 4'd1;
+      end else if (rd_age != 4'hf) begin
+        rd_age <= rd_age + 4'd1;
+      end
     end
   end
 
   function automatic logic item_ok(input logic [7:0] addr);
     return addr[7:6] == 2'd0 && 4'(addr[5:3]) < ntiles && 4'(addr[2:0]) < nkb;
   endfunction
+
+  // Staging words of a 1x1 drain are (slot x 8 + kb_local) x 4 + dy
+  function automatic logic word_ok(input logic [7:0] addr);
+    return cfg_conv1 ? 4'(addr[7:5]) < ntiles && 4'(addr[4:2]) < nkb : item_ok(addr);
+  endfunction
+
+  wire [8:0] words = cfg_conv1 ? 9'(ntiles * nkb * 4) : 9'(ntiles * nkb);
 
   // =========================================================================
   // Command handshake
@@ -134,7 +150,7 @@ module sk_out_chk (
 
   a_done_counts :
   assert property (@(posedge clk) disable iff (rst)
-    dr_done |-> wr_count == 9'(ntiles * nkb) && ck_count == 9'(ntiles * nkb));
+    dr_done |-> wr_count == words && ck_count == words);
 
   // =========================================================================
   // Reads, writes and reports only inside a drain
@@ -146,6 +162,9 @@ module sk_out_chk (
   a_dacc_rate :
   assert property (@(posedge clk) disable iff (rst) dacc_rd_en |=> !dacc_rd_en);
 
+  a_dacc_rate_1x1 :
+  assert property (@(posedge clk) disable iff (rst) dacc_rd_en && cfg_conv1 |-> rd_age >= 4'd8);
+
   a_par_rate :
   assert property (@(posedge clk) disable iff (rst) par_rd_en |=> !par_rd_en);
 
@@ -156,10 +175,10 @@ module sk_out_chk (
   assert property (@(posedge clk) disable iff (rst) par_rd_en |-> 4'(par_rd_addr) < nkb);
 
   a_stg_addr :
-  assert property (@(posedge clk) disable iff (rst) stg_wr_en |-> item_ok(stg_wr_addr));
+  assert property (@(posedge clk) disable iff (rst) stg_wr_en |-> word_ok(stg_wr_addr));
 
   a_ck_addr :
-  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_en |-> item_ok(stg_ck_rd_addr));
+  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_en |-> word_ok(stg_ck_rd_addr));
 
   // =========================================================================
   // Staging port
@@ -168,7 +187,16 @@ module sk_out_chk (
   assert property (@(posedge clk) disable iff (rst) !(stg_wr_en && stg_ck_rd_en));
 
   a_ck_after_wr :
-  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_en |-> wr_age >= 4'(SK_SPAD_WR_LAT));
+  assert property (@(posedge clk) disable iff (rst)
+    stg_ck_rd_en && !cfg_conv1 |-> wr_age >= 4'(SK_SPAD_WR_LAT));
+
+  // A 1x1 read-back takes the word written 3 cycles before
+  a_ck_follows_wr :
+  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_en && cfg_conv1 |-> $past(
+      stg_wr_en, 3
+  ) && stg_ck_rd_addr == $past(
+      stg_wr_addr, 3
+  ));
 
   // =========================================================================
   // Internal alignment
@@ -176,7 +204,9 @@ module sk_out_chk (
   // The requantizer takes bias, multiplier and shift from the parameter
   // register with each item's first row.
   a_par_align :
-  assert property (@(posedge clk) disable iff (rst) xf_q_valid && !xf_q_row |-> $past(par_load));
+  assert property (@(posedge clk) disable iff (rst) xf_q_valid && xf_q_row == 3'd0 |-> $past(
+      par_load
+  ));
 
   // =========================================================================
   // Fault reports
@@ -206,6 +236,7 @@ endmodule
 bind sk_out sk_out_chk u_out_chk (
     .clk             (clk),
     .rst             (rst),
+    .cfg_conv1       (cfg_conv1),
     .dr_valid        (dr_valid),
     .dr_ready        (dr_ready),
     .dr_acc_half     (dr_acc_half),
