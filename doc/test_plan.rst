@@ -71,7 +71,12 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        error each give exactly the expected report;
                                        resets in mid-drain with the next command
                                        raised in the first cycle after reset; drain
-                                       length of 64 items
+                                       length of 64 items. A second bench
+                                       (tb_dma_wr) checks every output byte of 3x3
+                                       and 1x1 write-out passes, written once at its
+                                       NHWC address from the right staging byte,
+                                       with partial tiles, random strides and piece
+                                       backpressure
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill,
