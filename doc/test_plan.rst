@@ -121,6 +121,22 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        and made in the row skew and in the checksum
                                        column's chain, with the slot and syndrome of
                                        the first lane report
+dv/unit/out                            3x3 and 1x1 drains against the interface
+                                       specification's post-processing written again
+                                       in the testbench: every staging word written
+                                       and read back once, nothing outside the pass,
+                                       no report on clean data; a corrupted lane, a
+                                       wrong update count, a flip in the output
+                                       transform's copy of M and a staging double
+                                       error each give exactly the expected report;
+                                       resets in mid-drain with the next command
+                                       raised in the first cycle after reset; drain
+                                       length of 64 items. A second bench
+                                       (tb_dma_wr) checks every output byte of 3x3
+                                       and 1x1 write-out passes, written once at its
+                                       NHWC address from the right staging byte,
+                                       with partial tiles, random strides and piece
+                                       backpressure
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill
