@@ -448,6 +448,7 @@ module sk_dma (
       .clk         (clk),
       .rst         (rst),
       .abandon     (abandon_all),
+      .cfg_conv1   (cfg_conv1),
       .cfg_k       (cfg_k),
       .cfg_ho      (cfg_ho),
       .cfg_wo      (cfg_wo),

@@ -730,6 +730,7 @@ module sk_top #(
       .clk            (clk),
       .rst            (rst),
       .cfg_pad        (cfg_pad),
+      .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
       .cfg_w          (cfg_w),
       .cfg_cb         (cfg_cb),
@@ -815,6 +816,7 @@ module sk_top #(
   sk_out u_out (
       .clk             (clk),
       .rst             (rst),
+      .cfg_conv1       (cfg_conv1),
       .cfg_relu        (cfg_relu),
       .cfg_k           (cfg_k),
       .dr_valid        (dr_valid),
