@@ -36,7 +36,8 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
               rate_c256 rate_c512 rate_c2048 \
               stride_limits vfill_ready_hold flip_no_hang \
-              fault_campaign
+              conv1_random conv1_clean conv1_limits conv1_retry conv1_rate \
+              fault_campaign conv1_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top formal clean
 

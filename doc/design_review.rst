@@ -40,8 +40,8 @@ The findings are listed below.
      - A commit point (oldest uncommitted pass) holds the restart record; a
        separate retire point tracks write completion; resources are released
        at commit.
-     - ``fault_last_tile`` (a fault in the last pass with writes
-       outstanding) and ``retry_third_failure`` (three failures of the last
+     - ``fault_last_tile`` and, for 1x1 layers, ``conv1_retry`` (a fault in
+       the last pass with writes outstanding) and ``retry_third_failure`` (three failures of the last
        pass with writes outstanding: FAULT, suspect, committed passes written
        once). The sequencer checker bounds rewinds between commits.
        ``make formal`` at small sizes proves that a third failure stops the
@@ -85,7 +85,9 @@ The findings are listed below.
        check with s = (1, 1, 1, -1) on healthy data.
      - Medium
      - The 1x1 check uses s = (1, 1, 1, 1).
-     - Random 1x1 layers with zero detections. Not built yet (1x1 layers).
+     - ``conv1_clean`` (random 1x1 jobs, a third with only -128 and 127: an
+       empty error log and CORR_COUNT 0) and the 1x1 slice of the fault
+       campaign, ``conv1_campaign``.
    * - DR-7
      - Bit 33 of a 36-bit Y register flips. A check modulo 2^32 passes while the
        output saturates.

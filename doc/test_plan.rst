@@ -33,6 +33,10 @@ test_model.py, ConvInteger             int32 accumulations against onnxruntime o
                                        layers in ``dv/tests/cases``, among them C =
                                        2,048 with every input -128, which reaches the
                                        largest accumulation of either sign
+test_model.py, 1x1 ConvInteger         int32 accumulations of 12 random 1x1 layers
+                                       against onnxruntime: H and W from 1, C in the
+                                       range of every 1x1 region shape up to 2,048,
+                                       K to 149, and every input -128 in three of them
 test_model.py, Winograd                Winograd accumulations equal direct ones
 test_model.py, requantization          7.2 against Python integers, extremes included
 =====================================  ===============================================
@@ -176,7 +180,45 @@ flip_no_hang                           Swap tag flips in a checksum-column PE an
                                        bound, never a job without an end
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
+conv1_random                           Rings of 8 random 1x1 layers against the model
+                                       and the write-once checker: H and W of 1 to 3
+                                       and odd sizes, so edge tiles are partial, C
+                                       in the range of each 1x1 region shape in turn
+                                       (C above 512 streams the weights) and mostly
+                                       not a multiple of 8, K above 64 in 40% of
+                                       jobs, pixel strides above C and K, ReLU and
+                                       random parameters
+conv1_clean                            8 random 1x1 jobs one at a time, a third of
+                                       them with only -128 and 127 as inputs and
+                                       weights: OK, exact, an empty error log,
+                                       CORR_COUNT 0 and no suspect (DR-6)
+conv1_limits                           1x1 jobs with H = W = 1 (C of 5 and 2,048),
+                                       W = 4,096 with H of 1 and 2, C = 2,048, K =
+                                       4,096 with C of 3 and 1; OP 2 with WFMT 1
+                                       ends with BAD_FORMAT, HALTED and no read
+                                       outside the ring; a ring of a 3x3, a 1x1 and
+                                       a 3x3 job
+conv1_retry                            Double errors in the activation, V, weight,
+                                       accumulator and staging RAMs and a partial
+                                       sum flip on 1x1 jobs of four passes: each
+                                       logged with its source and tile, OK and
+                                       exact, the 64-byte weight block read again.
+                                       The staging and partial sum faults fall in
+                                       the last pass with the third pass's writes
+                                       outstanding (DR-2)
+conv1_rate                             56x56x64 to 64 1x1 layer, memory latency 40
+                                       cycles: exact output, busy cycles 12,544,
+                                       utilization printed as information
+conv1_campaign                         300 single-bit flips during random 1x1 jobs,
+                                       the classes and rules of section 2.5, at
+                                       least 99% corrected, detected or harmless
+                                       (DR-6)
 =====================================  ===============================================
+
+The tiles of a 1x1 layer are 4x4 output pixels (unit specification, section
+2.5), so the 1x1 tests derive their passes, region shapes, RAM addresses and
+expected busy cycles (tiles x KB x CB) from that geometry. The single jobs of
+conv1_clean, conv1_limits and conv1_rate check BUSY_CYCLES as well.
 
 The tests from deep_channels to rate_c2048 run their jobs one at a time,
 except wide_random, which keeps a ring full. Each of those single jobs also
@@ -544,5 +586,4 @@ recovery_cost (DR-8)                   One transient per stage on the target lay
                                        (retry_stages measures a smaller layer)
 sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
                                        at most 0.5 of dense cycles
-conv1x1 (DR-6)                         Random 1x1 layers with zero detections
 =====================================  ===============================================

@@ -57,6 +57,12 @@ SEEDS = {
     "rate_c256": [("puffin", 281)],
     "rate_c512": [("shrike", 283)],
     "rate_c2048": [("siskin", 293)],
+    "conv1_random": [("alder", 307), ("rowan", 311), ("aspen", 313), ("poplar", 317)],
+    "conv1_clean": [("linden", 331), ("hornbeam", 337)],
+    "conv1_limits": [("sorrel", 347)],
+    "conv1_retry": [("teasel", 349), ("burdock", 353)],
+    "conv1_campaign": [("bracken", 359)],
+    "conv1_rate": [("yarrow", 367)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -158,6 +158,7 @@ class sk_campaign extends sk_tests;
 
   localparam int unsigned Classes = 22;
   localparam int unsigned FlipTarget = 2000;
+  localparam int unsigned Conv1FlipTarget = 300;
   localparam int unsigned TargetJobs = 2;
   localparam int unsigned CorrectionWindow = 12;
 
@@ -224,6 +225,11 @@ class sk_campaign extends sk_tests;
   longint unsigned class_ends        [Classes] [$];
   longint unsigned class_bits        [Classes];
 
+  // run: the 3x3 campaign or its 1x1 slice
+  string           run_name          = "fault_campaign";
+  int unsigned     flip_target       = FlipTarget;
+  bit              conv1;
+
   // totals
   sk_flip          counted           [      $];
   int unsigned     tally             [Classes] [8];
@@ -264,9 +270,14 @@ class sk_campaign extends sk_tests;
 
   static task dispatch(sk_env environment, string name, output bit found);
     sk_campaign campaign;
-    found = name == "fault_campaign";
+    found = name == "fault_campaign" || name == "conv1_campaign";
     if (!found) return;
     campaign = new(environment);
+    if (name == "conv1_campaign") begin
+      campaign.run_name    = name;
+      campaign.flip_target = Conv1FlipTarget;
+      campaign.conv1       = 1'b1;
+    end
     campaign.fault_campaign();
   endtask
 
@@ -440,7 +451,7 @@ class sk_campaign extends sk_tests;
     case (flip.stage)
       SK_STAGE_FILL: return $urandom_range(0, int'(ntiles * ncb + 10));
       SK_STAGE_ACC: return $urandom_range(0, int'(8 * nkb * ncb + 16));
-      default: return $urandom_range(0, int'(3 * ntiles * nkb + 20));
+      default: return $urandom_range(0, int'(((job.op == 2) ? 8 : 3) * ntiles * nkb + 20));
     endcase
   endfunction
 
@@ -471,16 +482,17 @@ class sk_campaign extends sk_tests;
     int unsigned height;
     int unsigned bank_cols;
     int          pad = (job.op == 1) ? 1 : 0;
+    int          side = int'(tile_pixels(job));
 
-    region_shape(job.cb_count, width, height, bank_cols);
+    layer_region(job, width, height, bank_cols);
     for (int attempt = 0; attempt < 64; attempt++) begin
       int unsigned slot = $urandom_range(0, fill.ntiles - 1);
       int          ty = int'(fill.tile_y[12*slot+:12]);
       int          tx = int'(fill.tile_x[12*slot+:12]);
-      int          iy = 2 * ty - pad + $urandom_range(0, 3);
-      int          ix = 2 * tx - pad + $urandom_range(0, 3);
-      int          ly = iy - (2 * int'(fill.region_ty0) - pad);
-      int          lx = ix - (2 * int'(fill.region_tx0) - pad);
+      int          iy = side * ty - pad + $urandom_range(0, 3);
+      int          ix = side * tx - pad + $urandom_range(0, 3);
+      int          ly = iy - (side * int'(fill.region_ty0) - pad);
+      int          lx = ix - (side * int'(fill.region_tx0) - pad);
       int          cb = int'(fill.cb0) + $urandom_range(0, fill.ncb - 1);
       int          bank;
       int          addr;
@@ -537,8 +549,11 @@ class sk_campaign extends sk_tests;
         width = 365;
       end
       default: begin
+        // a 1x1 (slot, kb) fills four staging words, one per tile row
+        int unsigned word = (job.op == 2) ? (slot * 8 + kb) * 4 + $urandom_range(0, 3)
+                                          : slot * 8 + kb;
         flip.word = sk_fault::ram_word(SK_SITE_STG, 0, int'(drain_stg_half[flip.pass]),
-                                       int'(slot * 8 + kb), '{0});
+                                       int'(word), '{0});
         flip.write_target = 1;
         width = 288;
       end
@@ -827,8 +842,9 @@ class sk_campaign extends sk_tests;
   // One job
   // -------------------------------------------------------------------------
   function void index_passes();
-    int unsigned tiles_y = (job.ho + 1) / 2;
-    job_tiles_x = (job.wo + 1) / 2;
+    int unsigned side = tile_pixels(job);
+    int unsigned tiles_y = (job.ho + side - 1) / side;
+    job_tiles_x = (job.wo + side - 1) / side;
     layer_passes(job, job_passes);
     job_pass_of = new[tiles_y * job_tiles_x];
     foreach (job_pass_of[i]) job_pass_of[i] = -1;
@@ -969,7 +985,7 @@ class sk_campaign extends sk_tests;
       for (int unsigned x = 0; x < layer.wo; x++) begin
         bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
                          + 40'(longint'(x) * layer.out_pix_stride);
-        int pass = pass_of(y / 2, x / 2);
+        int pass = pass_of(y / tile_pixels(layer), x / tile_pixels(layer));
         if (pass < 0) begin
           sk_report::fail($sformatf(
                           "campaign: %s output (y %0d, x %0d) in no pass", layer.name, y, x));
@@ -1045,7 +1061,7 @@ class sk_campaign extends sk_tests;
 
       if (flip.outcome > SK_OUTCOME_MISSED) begin
         not_counted[flip.outcome]++;
-      end else if (counted.size() >= FlipTarget) begin
+      end else if (counted.size() >= flip_target) begin
         not_counted[SK_OUTCOME_SPARE]++;
         continue;
       end else begin
@@ -1109,6 +1125,18 @@ class sk_campaign extends sk_tests;
     return make_layer(name, op, h, w, c, k, $urandom_range(0, 1));
   endfunction
 
+  // The 1x1 slice: small random 1x1 layers with one k-group and one chunk
+  // per pass, as above, odd sizes included so that edge tiles are partial
+  function sk_layer conv1_layer(int unsigned index);
+    string       name = $sformatf("conv1_campaign_%0d", index);
+    int unsigned h = $urandom_range(3, 40);
+    int unsigned w = $urandom_range(3, 40);
+    int unsigned c = $urandom_range(1, 24);
+    int unsigned k = $urandom_range(1, 24);
+
+    return make_layer(name, 2, h, w, c, k, $urandom_range(0, 1));
+  endfunction
+
   task fault_campaign();
     int unsigned totals       [5];
     int unsigned missed_count;
@@ -1121,9 +1149,9 @@ class sk_campaign extends sk_tests;
     sk_report::note($sformatf("memory: %s", env.mem.describe()));
     if (!scan_sites()) return;
 
-    while (counted.size() < FlipTarget) begin
-      run_job(campaign_layer(jobs));
-      if (jobs > 20 * FlipTarget) begin
+    while (counted.size() < flip_target) begin
+      run_job(conv1 ? conv1_layer(jobs) : campaign_layer(jobs));
+      if (jobs > 20 * flip_target) begin
         sk_report::fail($sformatf(
                         "campaign: only %0d flips counted in %0d jobs", counted.size(), jobs));
         break;
@@ -1180,18 +1208,18 @@ class sk_campaign extends sk_tests;
     end
 
     foreach (counted[i]) if (counted[i].by_time) by_time++;
-    $display("MEASURE fault_campaign flips %0d in %0d jobs, %0d cycles, %0d charged by time",
+    $display("MEASURE %s flips %0d in %0d jobs, %0d cycles, %0d charged by time", run_name,
              counted.size(), jobs, campaign_cycles, by_time);
     $display(
-        "MEASURE fault_campaign corrected %0d, detected and recovered %0d, detected and stopped %0d, harmless %0d, missed %0d",
-        totals[0], totals[1], totals[2], totals[3], totals[4]);
-    $display("MEASURE fault_campaign not missed %0.2f%% (target 99%%)", covered);
+        "MEASURE %s corrected %0d, detected and recovered %0d, detected and stopped %0d, harmless %0d, missed %0d",
+        run_name, totals[0], totals[1], totals[2], totals[3], totals[4]);
+    $display("MEASURE %s not missed %0.2f%% (target 99%%)", run_name, covered);
     $display(
-        "MEASURE fault_campaign not counted: %0d in passes discarded or rerun for another flip, %0d RAM words never read, %0d beyond 2,000; %0d corrections with no flipped word read",
-        not_counted[SK_OUTCOME_UNRESOLVED], not_counted[SK_OUTCOME_UNREAD],
-        not_counted[SK_OUTCOME_SPARE], stray_corrections);
-    sk_report::check(counted.size() == FlipTarget, $sformatf(
-                     "campaign: %0d flips counted, %0d needed", counted.size(), FlipTarget));
+        "MEASURE %s not counted: %0d in passes discarded or rerun for another flip, %0d RAM words never read, %0d beyond %0d; %0d corrections with no flipped word read",
+        run_name, not_counted[SK_OUTCOME_UNRESOLVED], not_counted[SK_OUTCOME_UNREAD],
+        not_counted[SK_OUTCOME_SPARE], flip_target, stray_corrections);
+    sk_report::check(counted.size() == flip_target, $sformatf(
+                     "campaign: %0d flips counted, %0d needed", counted.size(), flip_target));
     sk_report::check(covered >= 99.0, $sformatf(
                      "campaign: %0.2f%% of flips corrected, detected or harmless, target 99%% (%0d missed)",
                      covered,

@@ -31,6 +31,7 @@ class sk_tests;
         queue_tests(name, found);
         if (!found) fault_tests(name, found);
         if (!found) retry_tests(name, found);
+        if (!found) conv1_tests(name, found);
         if (!found) detect_tests(name, found);
         if (!found) hang_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
@@ -44,6 +45,7 @@ class sk_tests;
   `include "sk_tests_queue.svh"
   `include "sk_tests_fault.svh"
   `include "sk_tests_retry.svh"
+  `include "sk_tests_conv1.svh"
   `include "sk_tests_detect.svh"
   `include "sk_tests_hang.svh"
 

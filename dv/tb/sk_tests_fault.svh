@@ -166,6 +166,41 @@
     end
   endfunction
 
+  // 1x1 regions hold 4x4-pixel tiles with no halo, so the same bank rule
+  // gives other CB limits
+  static function void region_shape_conv1(int unsigned cb, output int unsigned width,
+                                          output int unsigned height,
+                                          output int unsigned bank_cols);
+    if (cb <= 16) begin
+      width  = 8;
+      height = 8;
+    end else if (cb <= 32) begin
+      width  = 8;
+      height = 4;
+    end else if (cb <= 64) begin
+      width  = 4;
+      height = 4;
+    end else if (cb <= 128) begin
+      width  = 4;
+      height = 2;
+    end else begin
+      width  = 2;
+      height = 2;
+    end
+    bank_cols = width;
+  endfunction
+
+  static function void layer_region(sk_layer layer, output int unsigned width,
+                                    output int unsigned height, output int unsigned bank_cols);
+    if (layer.op == 2) region_shape_conv1(layer.cb_count, width, height, bank_cols);
+    else region_shape(layer.cb_count, width, height, bank_cols);
+  endfunction
+
+  // Output pixels along each side of a tile
+  static function int unsigned tile_pixels(sk_layer layer);
+    return (layer.op == 2) ? 4 : 2;
+  endfunction
+
   static function int unsigned group_kbs(int unsigned cb);
     int unsigned count = 64 / cb;
     if (count > 8) count = 8;
@@ -174,8 +209,9 @@
   endfunction
 
   function void layer_passes(sk_layer layer, output sk_pass_t passes[$]);
-    int unsigned ty_count = (layer.ho + 1) / 2;
-    int unsigned tx_count = (layer.wo + 1) / 2;
+    int unsigned side = tile_pixels(layer);
+    int unsigned ty_count = (layer.ho + side - 1) / side;
+    int unsigned tx_count = (layer.wo + side - 1) / side;
     int unsigned nkb = group_kbs(layer.cb_count);
     int unsigned width;
     int unsigned height;
@@ -186,7 +222,7 @@
     int unsigned tile_y[$];
     int unsigned tile_x[$];
 
-    region_shape(layer.cb_count, width, height, bank_cols);
+    layer_region(layer, width, height, bank_cols);
     rx_count = (tx_count + width - 1) / width;
     ry_count = (ty_count + height - 1) / height;
     passes.delete();
@@ -476,6 +512,7 @@
     int unsigned        covered    [];
     bit          [39:0] error_lo   [ $];
     bit          [40:0] error_hi   [ $];
+    int unsigned        side;
     int unsigned        tx_count;
     int unsigned        ty_count;
     int unsigned        nkb;
@@ -487,8 +524,9 @@
     int unsigned        bytes;
     bit                 gap;
 
-    tx_count    = (layer.wo + 1) / 2;
-    ty_count    = (layer.ho + 1) / 2;
+    side        = tile_pixels(layer);
+    tx_count    = (layer.wo + side - 1) / side;
+    ty_count    = (layer.ho + side - 1) / side;
     nkb         = group_kbs(layer.cb_count);
     kg_count    = (layer.kb_count + nkb - 1) / nkb;
     mismatches  = 0;
@@ -524,7 +562,7 @@
                          + 40'(longint'(x) * layer.out_pix_stride);
         for (int unsigned kk = 0; kk < layer.k; kk++) begin
           int unsigned        index = (y * layer.wo + x) * layer.k + kk;
-          int                 p = pass_of[((y/2)*tx_count+x/2)*kg_count+(kk/8)/nkb];
+          int                 p = pass_of[((y/side)*tx_count+x/side)*kg_count+(kk/8)/nkb];
           bit          [39:0] addr = pixel + 40'(kk);
           bit                 in_error = 0;
 

@@ -148,6 +148,26 @@ def test_acc_matches_onnxruntime(name):
     np.testing.assert_array_equal(data["acc"], expected)
 
 
+@pytest.mark.parametrize("seed", range(12))
+def test_pointwise_random_matches_onnxruntime(seed):
+    # Random 1x1 layers: H and W from 1, C across every region shape of a 1x1
+    # layer up to 2,048 and mostly not a multiple of 8, K past one k-group
+    rng = np.random.default_rng(7000 + seed)
+    h, w = (int(size) for size in rng.integers(1, 20, size=2))
+    c_top = [16, 32, 64, 128, 256][seed % 5] * 8
+    c = int(rng.integers(c_top // 2 + 1, c_top + 1))
+    k = int(rng.integers(1, 150))
+    x = rng.integers(-128, 128, size=(h, w, c), dtype=np.int8)
+    g = rng.integers(-128, 128, size=(k, c, 1, 1), dtype=np.int8)
+    if seed % 4 == 3:
+        x[:] = -128
+        g[: k // 2] = -128
+        g[k // 2 :] = 127
+    par = skmodel.pack_params(np.zeros(k), np.ones(k), np.zeros(k))
+    _, acc = skmodel.layer(skmodel.OP_1X1, 0, x, skmodel.pack_weights(g), par)
+    np.testing.assert_array_equal(acc, onnx_acc(skmodel.OP_1X1, x, g))
+
+
 @pytest.mark.parametrize("name", CASES_3X3)
 def test_winograd_equals_direct(name):
     data = case_data(name)
