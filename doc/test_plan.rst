@@ -205,7 +205,9 @@ conv1_retry                            Double errors in the activation, V, weigh
                                        exact, the 64-byte weight block read again.
                                        The staging and partial sum faults fall in
                                        the last pass with the third pass's writes
-                                       outstanding (DR-2)
+                                       outstanding (DR-2). A weight double error
+                                       read by the rerun after a lane failure:
+                                       both logged, OK and exact
 conv1_rate                             56x56x64 to 64 1x1 layer, memory latency 40
                                        cycles: exact output, busy cycles 12,544,
                                        utilization printed as information

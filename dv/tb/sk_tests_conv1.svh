@@ -123,8 +123,10 @@
   // Runs one loaded job and checks that it ends with the given result. A
   // job that ends OK is checked against the model and the write-once
   // checker, and its busy cycles against tiles x KB x CB; job_cycles is 0
-  // otherwise.
-  task conv1_job(sk_layer layer, int unsigned result, output int unsigned job_cycles);
+  // otherwise. With clear, the interrupt causes, the error log and
+  // CORR_COUNT are cleared at the end, so that the next job's end is seen.
+  task conv1_job(sk_layer layer, int unsigned result, output int unsigned job_cycles,
+                 input bit clear = 1);
     int unsigned count_before;
     int unsigned busy_cycles;
     int unsigned status;
@@ -139,6 +141,7 @@
     check_end(layer.name, result, 0, count_before);
     if (result != sk_reg::result_ok || sk_reg::result_of(status) != sk_reg::result_ok) begin
       env.write_check.remove(layer);
+      if (clear) clear_job_state();
       return;
     end
 
@@ -151,6 +154,7 @@
         conv1_busy(layer)));
     sk_report::note($sformatf("%s ended: %0d job cycles, %0d busy, estimate %0d", layer.name,
                               job_cycles, busy_cycles, conv1_cycles(layer)));
+    if (clear) clear_job_state();
   endtask
 
   task conv1_memory();
@@ -186,7 +190,7 @@
 
     for (int unsigned i = 0; i < count; i++) begin
       sk_layer layer = conv1_random_layer($sformatf("conv1_%0d", i), (first_shape + i) % 5, 40_000);
-      sk_report::note($sformatf("%s, estimate %0d cycles", layer.describe(), conv1_cycles(layer)));
+      sk_report::note($sformatf("%s estimate %0d cycles", layer.name, conv1_cycles(layer)));
       jobs.push_back(layer);
     end
     run_jobs(jobs, entries);
@@ -233,7 +237,7 @@
         env.load(layer);
       end
       env.write(sk_reg::corr_count, 0);
-      conv1_job(layer, sk_reg::result_ok, job_cycles);
+      conv1_job(layer, sk_reg::result_ok, job_cycles, 0);
 
       env.read(sk_reg::corr_count, corrected);
       env.read(sk_reg::suspect, suspect);
@@ -341,8 +345,9 @@
   // -------------------------------------------------------------------------
   // conv1_retry
   // -------------------------------------------------------------------------
-  // Double errors in the activation, V, weight, accumulator and staging RAMs
-  // and a partial sum flip that breaks the lane relation, each on its own
+  // Double errors in the activation, V, weight, accumulator and staging RAMs,
+  // a partial sum flip that breaks the lane relation, and a weight double
+  // error read by the rerun of a pass, each on its own
   // 16x32x20 to 20 1x1 job (one 8X8 region, four passes of 8 tiles, one
   // k-group). Each must be logged with its source and recovered with exact
   // output. Write responses take 400 cycles, so the staging and partial sum
@@ -482,6 +487,80 @@
     syndromes = '{32'h1 << bits[0], -(32'h1 << bits[0])};
     fault_job(layer, site, 2, passes.size() - 1, array, 0, -1, -1, syndromes, passes.size() - 1,
               1);
+
+    conv1_weight_during_retry();
+  endtask
+
+  // A partial sum flip in the second pass starts a retry, and as the
+  // sequencer rewinds a double error is put in a weight row that the rerun
+  // reads. The rerun fails again, the 64-byte block is read again and the
+  // third run completes the job exactly.
+  task conv1_weight_during_retry();
+    sk_layer         layer;
+    sk_fault_site    site;
+    sk_fault_site    weight;
+    string           what;
+    int              bits        [$];
+    int unsigned     array;
+    int unsigned     bit_index;
+    int unsigned     count_before;
+    int unsigned     suspect;
+    int unsigned     data0       [$];
+    int unsigned     kb;
+    int unsigned     cb;
+    longint unsigned block_bytes;
+    longint unsigned bound;
+    bit              weight_done;
+    bit              ended;
+
+    layer  = make_layer("c1_wt_during_retry", 2, 16, 32, 20, 20, 1);
+    site   = random_psum(array, bit_index);
+    kb     = $urandom_range(0, layer.kb_count - 1);
+    cb     = $urandom_range(0, layer.cb_count - 1);
+    bit_pair(64, bits);
+    weight = sk_fault::ram_word(SK_SITE_WT, 0, 0,
+                                int'((kb * layer.cb_count + cb) * 8 + $urandom_range(0, 7)), bits);
+    what   = $sformatf("%s, then %s, in %s", site.describe(), weight.describe(), layer.name);
+    bound  = job_bound(layer);
+
+    env.read(sk_reg::job_count, count_before);
+    retry_flips = 0;
+    weight_done = 0;
+    fault.armed = 1;
+    fork
+      begin
+        bit done;
+        fault.wait_passes(1, bound, done);
+        if (done) fault.deposit_when_busy(site, 4, bound, done);
+        if (done) retry_flips++;
+        if (done) wait_rewind(bound, done);
+        if (done) begin
+          fault.flip(weight);
+          weight_done = 1;
+        end
+      end
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    if (!ended) return;
+
+    sk_report::check(retry_flips == 1 && weight_done, $sformatf(
+                     "%s: the deposits did not both fire", what));
+    check_end(what, sk_reg::result_ok, 0, count_before);
+    env.read(sk_reg::suspect, suspect);
+    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
+                     "%s: SUSPECT 0x%08h after two recovered failures", what, suspect));
+    retry_log(what, data0);
+    sk_report::check(log_count(data0, array, 0) >= 1, $sformatf(
+                     "%s: no lane failure of array %0d logged", what, array));
+    sk_report::check(log_count(data0, 18, 5) >= 1, $sformatf(
+                     "%s: no weight double error logged", what));
+    block_bytes = weight_bytes_read(layer, (kb * layer.cb_count + cb) * 64, 64);
+    sk_report::check(block_bytes >= 2 * 64, $sformatf(
+                     "%s: block (kb %0d, cb %0d) not read again (%0d bytes read)", what, kb, cb,
+                     block_bytes));
+    env.check_job(layer);
+    clear_job_state();
   endtask
 
   // -------------------------------------------------------------------------
