@@ -490,6 +490,47 @@ flip 28 cycles earlier that set the input transform's cb count from 1 to 9,
 which the cb counter could never match, so the V fill never ended.
 ``flip_no_hang`` keeps both flips as directed cases.
 
+``conv1_campaign`` runs a 1x1 slice of the campaign with the same classes,
+shares, stages and rules. It counts 300 flips on random 1x1 layers (H and W
+from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
+one k-group and one chunk per pass. The site of a staging flip is one of the
+four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
+cycles per (slot, kb). Misses are printed in the format above, and the test
+fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
+(seed bracken, 66 s) on the design with 1x1 layers counted 300 flips in 81
+jobs and 237,123 cycles. 72 were corrected, 128 detected and recovered, 100
+harmless, none stopped and none missed, so 100% against the target of 99%. The run left 31
+flips in passes rerun for another flip and 12 RAM flips whose word was not
+read again out of the count. The table gives the classes.
+
+=====================  =====  =========  =========  ========  ======
+Class                  Flips  Corrected  Recovered  Harmless  Missed
+=====================  =====  =========  =========  ========  ======
+PE partial sum            20          0         15         5       0
+PE product                18          0         10         8       0
+PE V, column 0             8          0          5         3       0
+PE V, columns 1-8         16          0         12         4       0
+PE active weight          21          0          9        12       0
+PE shadow weight          16          0         10         6       0
+PE valid and swap          8          0          1         7       0
+Checksum column            9          0          7         2       0
+Skew and weight delay      8          0          3         5       0
+Deskew                    12          0          8         4       0
+Accumulate stage          13          0          9         4       0
+Array checks               6          0          5         1       0
+Input transform           17          0         14         3       0
+Input sum check           10          0          5         5       0
+Weight transform          18          0          4        14       0
+Output transform          20          0         10        10       0
+Output checks              8          0          1         7       0
+Activation RAM            17         17          0         0       0
+V RAM                     10         10          0         0       0
+Weight RAM                16         16          0         0       0
+Accumulator RAM           11         11          0         0       0
+Staging RAM               18         18          0         0       0
+Total                    300         72        128       100       0
+=====================  =====  =========  =========  ========  ======
+
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
 would cost a whole testbench build, more than the slowdown, so there is one

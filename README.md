@@ -51,6 +51,8 @@ Measured results are filled in by the runs named beside them.
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100% (72 corrected, 128 detected and recovered, 100 harmless, 0 missed) | `make test` (`conv1_campaign`) |
+| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test` (`conv1_rate`) |
 
 The requirements set no utilization target for the three deeper layers. The
 known-issues list gives the cause of each figure below 85%.
