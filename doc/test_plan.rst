@@ -33,6 +33,10 @@ test_model.py, ConvInteger             int32 accumulations against onnxruntime o
                                        layers in ``dv/tests/cases``, among them C =
                                        2,048 with every input -128, which reaches the
                                        largest accumulation of either sign
+test_model.py, 1x1 ConvInteger         int32 accumulations of 12 random 1x1 layers
+                                       against onnxruntime: H and W from 1, C in the
+                                       range of every 1x1 region shape up to 2,048,
+                                       K to 149, and every input -128 in three of them
 test_model.py, Winograd                Winograd accumulations equal direct ones
 test_model.py, requantization          7.2 against Python integers, extremes included
 test_model.py, sparse format           The byte layout of one block by example.
@@ -289,7 +293,47 @@ flip_completion                        The input transform's issue state cleared
                                        written whole
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
+conv1_random                           Rings of 8 random 1x1 layers against the model
+                                       and the write-once checker: H and W of 1 to 3
+                                       and odd sizes, so edge tiles are partial, C
+                                       in the range of each 1x1 region shape in turn
+                                       (C above 512 streams the weights) and mostly
+                                       not a multiple of 8, K above 64 in 40% of
+                                       jobs, pixel strides above C and K, ReLU and
+                                       random parameters
+conv1_clean                            8 random 1x1 jobs one at a time, a third of
+                                       them with only -128 and 127 as inputs and
+                                       weights: OK, exact, an empty error log,
+                                       CORR_COUNT 0 and no suspect (DR-6)
+conv1_limits                           1x1 jobs with H = W = 1 (C of 5 and 2,048),
+                                       W = 4,096 with H of 1 and 2, C = 2,048, K =
+                                       4,096 with C of 3 and 1; OP 2 with WFMT 1
+                                       ends with BAD_FORMAT, HALTED and no read
+                                       outside the ring; a ring of a 3x3, a 1x1 and
+                                       a 3x3 job
+conv1_retry                            Double errors in the activation, V, weight,
+                                       accumulator and staging RAMs and a partial
+                                       sum flip on 1x1 jobs of four passes: each
+                                       logged with its source and tile, OK and
+                                       exact, the 64-byte weight block read again.
+                                       The staging and partial sum faults fall in
+                                       the last pass with the third pass's writes
+                                       outstanding (DR-2). A weight double error
+                                       read by the rerun after a lane failure:
+                                       both logged, OK and exact
+conv1_rate                             56x56x64 to 64 1x1 layer, memory latency 40
+                                       cycles: exact output, busy cycles 12,544,
+                                       utilization printed as information
+conv1_campaign                         300 single-bit flips during random 1x1 jobs,
+                                       the classes and rules of section 2.5, at
+                                       least 99% corrected, detected or harmless
+                                       (DR-6)
 =====================================  ===============================================
+
+The tiles of a 1x1 layer are 4x4 output pixels (unit specification, section
+2.5), so the 1x1 tests derive their passes, region shapes, RAM addresses and
+expected busy cycles (tiles x KB x CB) from that geometry. The single jobs of
+conv1_clean, conv1_limits and conv1_rate check BUSY_CYCLES as well.
 
 The tests from deep_channels to rate_c2048 run their jobs one at a time,
 except wide_random, which keeps a ring full. Each of those single jobs also
@@ -543,6 +587,47 @@ flip 28 cycles earlier that set the input transform's cb count from 1 to 9,
 which the cb counter could never match, so the V fill never ended.
 ``flip_no_hang`` keeps both flips as directed cases.
 
+``conv1_campaign`` runs a 1x1 slice of the campaign with the same classes,
+shares, stages and rules. It counts 300 flips on random 1x1 layers (H and W
+from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
+one k-group and one chunk per pass. The site of a staging flip is one of the
+four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
+cycles per (slot, kb). Misses are printed in the format above, and the test
+fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
+(seed bracken, 66 s) on the design with 1x1 layers counted 300 flips in 81
+jobs and 237,123 cycles. 72 were corrected, 128 detected and recovered, 100
+harmless, none stopped and none missed, so 100% against the target of 99%. The run left 31
+flips in passes rerun for another flip and 12 RAM flips whose word was not
+read again out of the count. The table gives the classes.
+
+=====================  =====  =========  =========  ========  ======
+Class                  Flips  Corrected  Recovered  Harmless  Missed
+=====================  =====  =========  =========  ========  ======
+PE partial sum            20          0         15         5       0
+PE product                18          0         10         8       0
+PE V, column 0             8          0          5         3       0
+PE V, columns 1-8         16          0         12         4       0
+PE active weight          21          0          9        12       0
+PE shadow weight          16          0         10         6       0
+PE valid and swap          8          0          1         7       0
+Checksum column            9          0          7         2       0
+Skew and weight delay      8          0          3         5       0
+Deskew                    12          0          8         4       0
+Accumulate stage          13          0          9         4       0
+Array checks               6          0          5         1       0
+Input transform           17          0         14         3       0
+Input sum check           10          0          5         5       0
+Weight transform          18          0          4        14       0
+Output transform          20          0         10        10       0
+Output checks              8          0          1         7       0
+Activation RAM            17         17          0         0       0
+V RAM                     10         10          0         0       0
+Weight RAM                16         16          0         0       0
+Accumulator RAM           11         11          0         0       0
+Staging RAM               18         18          0         0       0
+Total                    300         72        128       100       0
+=====================  =====  =========  =========  ========  ======
+
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
 would cost a whole testbench build, more than the slowdown, so there is one
@@ -647,5 +732,4 @@ sparse_recovery_cost (DR-8)            One transient per stage on the sparse tar
                                        refetch
 sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
                                        at most 0.5 of dense cycles
-conv1x1 (DR-6)                         Random 1x1 layers with zero detections
 =====================================  ===============================================
