@@ -10,16 +10,21 @@ MUTANT_JOBS  ?= 3
 MUTANT_UNITS ?=
 MUTANT_OPT   ?= -O1
 
+# Compile jobs and parallel runs of the shared top-level build
+MUTANT_SHARED_JOBS ?= $(if $(JOBS),$(JOBS),2)
+MUTANT_SHARED_OPT  ?= -O1
+
 .PHONY: mutants mutants-ci mutants-check
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mut --jobs $(MUTANT_JOBS) --opt=$(MUTANT_OPT) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
-# Rows on unit testbenches and eqy proofs, which fit CI. Top-level rows need
-# a testbench rebuild each and run only under mutants.
+# Every row. The top-level rows share one testbench build and pick their
+# mutant at run time; a row that cannot share it gets a build of its own.
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mut-ci --jobs $(MUTANT_JOBS) --kinds unit,eqy
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mut-ci --jobs $(MUTANT_JOBS) --shared \
+	  --build-jobs $(MUTANT_SHARED_JOBS) --run-jobs $(MUTANT_SHARED_JOBS) --opt=$(MUTANT_SHARED_OPT)
 
 # Every row's line is still in the RTL
 mutants-check:

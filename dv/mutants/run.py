@@ -88,6 +88,77 @@ def apply_mutant(copy_root, row, where):
 
 
 # ---------------------------------------------------------------------------
+# One build for the top-level rows
+# ---------------------------------------------------------------------------
+# Every top-level row goes into one copy, its line holding both the old and
+# the new expression and taking the new one only when the run is given
+# +MUTANT=<row number>. The selector is a variable set once at time zero, so
+# no expression is folded away and a run sees exactly the row's one-line
+# change. +MUTANT=0 runs the clean design.
+SELECTOR_FILE = "rtl/sk_mut_pkg.sv"
+SELECTOR = """package sk_mut_pkg;
+  function automatic int unsigned pick();
+    int unsigned id;
+    id = 0;
+    void'($value$plusargs("MUTANT=%d", id));
+    return id;
+  endfunction
+  int unsigned sel = pick();
+endpackage
+"""
+
+
+def guarded_line(row, text):
+    """The line with the row's change taken only under its selector value, or
+    None when the change does not lie inside one condition or right-hand side."""
+    indent = text[:len(text) - len(text.lstrip())]
+    new_text = indent + row["new"]
+    parsed = draw.parse_line(draw.strip_comments([text])[0])
+    if parsed is None or new_text == text:
+        return None
+    shortest = min(len(text), len(new_text))
+    prefix = 0
+    while prefix < shortest and text[prefix] == new_text[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < shortest - prefix and text[-1 - suffix] == new_text[-1 - suffix]:
+        suffix += 1
+    delta = len(new_text) - len(text)
+    for span in (parsed["rhs"], parsed["cond"]):
+        if span is None or not (span[0] <= prefix and len(text) - suffix <= span[1]):
+            continue
+        old_expr = text[span[0]:span[1]].strip()
+        new_expr = new_text[span[0]:span[1] + delta].strip()
+        select = f"sk_mut_pkg::sel == {int(row['id'][1:])}"
+        return f"{text[:span[0]]}(({select}) ? ({new_expr}) : ({old_expr})){text[span[1]:]}"
+    return None
+
+
+def write_schema(copy_root, located):
+    """Guard every row's line in the copy; return the rows that could not be."""
+    left = []
+    by_file = {}
+    for row, where in located:
+        by_file.setdefault(where[0], []).append((row, where[1]))
+    for path, items in by_file.items():
+        lines = (copy_root / path).read_text().split("\n")
+        for row, number in items:
+            text = guarded_line(row, lines[number - 1])
+            if text is None:
+                left.append((row, (path, number)))
+            else:
+                lines[number - 1] = text
+        (copy_root / path).write_text("\n".join(lines))
+    (copy_root / SELECTOR_FILE).write_text(SELECTOR)
+    file_list = copy_root / "rtl" / "sk_dense.f"
+    entries = file_list.read_text().splitlines()
+    at = next(i for i, line in enumerate(entries) if line.startswith("rtl/"))
+    entries.insert(at, SELECTOR_FILE)
+    file_list.write_text("\n".join(entries) + "\n")
+    return left
+
+
+# ---------------------------------------------------------------------------
 # Copies, builds and runs
 # ---------------------------------------------------------------------------
 class Runner:
@@ -112,6 +183,7 @@ class Runner:
             self.env.setdefault("CCACHE_SLOPPINESS",
                                 "pch_defines,time_macros,include_file_mtime,include_file_ctime")
         self.tests = load_module("run_tests", self.source / "dv" / "run_tests.py")
+        self.schema_build_s = 0.0
 
     def fresh_copy(self, slot):
         (slot / "build").mkdir(parents=True, exist_ok=True)
@@ -141,25 +213,26 @@ class Runner:
                 code = None
         return code, time.time() - start
 
-    def top_flags(self, slot):
+    def top_flags(self, slot, jobs):
         """The top Makefile's Verilator flags with the C++ level swapped."""
-        proc = subprocess.run(["make", "-s", "--no-print-directory", "BUILD=build", "JOBS=2",
+        proc = subprocess.run(["make", "-s", "--no-print-directory", "BUILD=build",
+                               f"JOBS={jobs}",
                                "--eval=mutant-flags: ; $(info $(VL_FLAGS))", "mutant-flags"],
                               cwd=slot, stdout=subprocess.PIPE, text=True, check=True)
         flags = proc.stdout.strip()
         return re.sub(r'-CFLAGS "-O\d', f'-CFLAGS "{self.args.opt}', flags)
 
-    def build_top(self, slot, tag):
+    def build_top(self, slot, tag, jobs=2):
         binary = slot / "build" / "tb_dense" / "Vsk_tb_top"
         if binary.exists():
             binary.unlink()
-        cmd = ["make", "BUILD=build", "JOBS=2", f"VL_FLAGS={self.top_flags(slot)}",
+        cmd = ["make", "BUILD=build", f"JOBS={jobs}", f"VL_FLAGS={self.top_flags(slot, jobs)}",
                "build/tb_dense/Vsk_tb_top"]
         code, seconds = self.command(cmd, self.logs / f"{tag}.build.log", slot,
                                      self.args.build_timeout)
         return (code == 0 and binary.exists()), code is None, seconds, binary
 
-    def run_top(self, slot, binary, test, tag, limits):
+    def run_top(self, slot, binary, test, tag, limits, extra=()):
         """Run every seed of the test; stop at the first failing one."""
         total = 0.0
         seeds = self.tests.SEEDS.get(test)
@@ -170,7 +243,7 @@ class Runner:
             log = self.logs / f"{tag}.{test}.{seed_name}.log"
             cmd = [str(binary), f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
                    "+verilator+error+limit+1000", "+verilator+rand+reset+2",
-                   f"+verilator+seed+{seed}"]
+                   f"+verilator+seed+{seed}"] + list(extra)
             limit = limits.get(seed_name, self.args.run_timeout)
             code, seconds = self.command(cmd, log, slot, limit)
             total += seconds
@@ -289,6 +362,57 @@ class Runner:
         finally:
             self.slots.put(slot)
 
+    def run_schema(self, located):
+        """Build the top-level rows once and run each row's test under its
+        selector value. Rows that cannot be guarded, or every row when the
+        shared build fails, are returned for builds of their own."""
+        slot = self.build / "schema"
+        self.fresh_copy(slot)
+        left = write_schema(slot, located)
+        left_ids = {row["id"] for row, _ in left}
+        guarded = [(row, where) for row, where in located if row["id"] not in left_ids]
+        for row, _ in left:
+            self.report(f"{row['id']}: change not inside one expression, built on its own")
+        if not guarded:
+            return [], left
+        built, _, build_s, binary = self.build_top(slot, "schema", self.args.build_jobs)
+        self.report(f"shared build of {len(guarded)} top-level rows: "
+                    f"{'built' if built else 'failed, every row built on its own'} "
+                    f"({build_s:.0f} s)")
+        if not built:
+            return [], located
+        self.schema_build_s = build_s
+
+        # Clean runs
+        tests = sorted({row["test"].split(":", 1)[1] for row, _ in guarded})
+        baseline = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.run_jobs) as pool:
+            futures = {test: pool.submit(self.run_top, slot, binary, test, "schema.clean", {},
+                                         ("+MUTANT=0",)) for test in tests}
+            for test, future in futures.items():
+                status, check, run_s, times = future.result()
+                baseline[test] = {"ok": status == "survived", "check": check,
+                                  "limits": {seed: max(120.0, self.args.timeout_factor * sec)
+                                             for seed, sec in times}}
+                verdict = "pass" if status == "survived" else f"FAIL {check}"
+                self.report(f"clean top:{test} (+MUTANT=0): {verdict} (run {run_s:.0f} s)")
+
+        # One run of its test per row
+        def one(row):
+            test = row["test"].split(":", 1)[1]
+            base = baseline[test]
+            if not base["ok"]:
+                return row, ("clean-fail", base["check"], 0.0, 0.0)
+            status, check, run_s, _ = self.run_top(slot, binary, test, row["id"], base["limits"],
+                                                   (f"+MUTANT={int(row['id'][1:])}",))
+            self.report(f"{row['id']} {row['unit']:11s} {row['test']:18s} {status:9s} "
+                        f"{check[:90]} (shared build, run {run_s:.0f} s)")
+            return row, (status, check, 0.0, run_s)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.run_jobs) as pool:
+            results = list(pool.map(one, [row for row, _ in guarded]))
+        return results, left
+
     def report(self, text):
         with self.lock:
             print(text, flush=True)
@@ -305,6 +429,39 @@ def first_failure(text, code):
 # ---------------------------------------------------------------------------
 # Main
 # ---------------------------------------------------------------------------
+def run_own(runner, located):
+    """Clean runs of the rows' tests, then every row on its own copy."""
+    if not located:
+        return []
+    tests = sorted({row["test"] for row, _ in located} - set(runner.baseline))
+    groups = [("unit", [t.split(":", 1)[1]]) for t in tests if t.startswith("unit:")]
+    top = [t.split(":", 1)[1] for t in tests if t.startswith("top:")]
+    if top:
+        groups.insert(0, ("top", top))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.args.jobs) as pool:
+        for results in pool.map(runner.run_baseline, groups):
+            runner.baseline.update(results)
+    for test in tests:
+        if test.startswith("eqy:"):
+            runner.baseline[test] = {"ok": True, "check": "", "build": 0.0, "run": 0.0,
+                                     "limits": {}}
+        elif test not in runner.baseline:
+            runner.baseline[test] = {"ok": False, "check": "unknown test kind", "build": 0.0,
+                                     "run": 0.0, "limits": {}}
+    if runner.args.clean_only:
+        return []
+    results = []
+    usable = [(row, n) for row, n in located if runner.baseline[row["test"]]["ok"]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.args.jobs) as pool:
+        futures = [pool.submit(runner.run_mutant, row, n) for row, n in usable]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+    for row, _ in located:
+        if not runner.baseline[row["test"]]["ok"]:
+            results.append((row, ("clean-fail", runner.baseline[row["test"]]["check"], 0.0, 0.0)))
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
@@ -315,6 +472,12 @@ def main():
     parser.add_argument("--kinds", default="", help="comma-separated test kinds: unit, top, eqy")
     parser.add_argument("--opt", default="-O1", help="C++ level of top-level builds")
     parser.add_argument("--no-ccache", dest="ccache", action="store_false")
+    parser.add_argument("--shared", action="store_true",
+                        help="build the top-level rows once, selected at run time")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="compile jobs of the shared build")
+    parser.add_argument("--run-jobs", type=int, default=2,
+                        help="top-level runs at a time on the shared build")
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--run-timeout", type=float, default=1800.0)
     parser.add_argument("--timeout-factor", type=float, default=5.0)
@@ -361,41 +524,27 @@ def main():
                 print(f"{row['id']}: line moved from {row['file']}:{row['line']} "
                       f"to {where[0]}:{where[1]}")
     for row in gone:
-        print(f"{row['id']}: line gone from {row['file']} (the row leaves the table)")
+        print(f"FAIL {row['id']}: line not found in {row['file']} or its unit; the row "
+              f"leaves the table and draw.py --append draws its replacement")
     if args.check:
         for row, where in located:
             print(f"{row['id']} {where[0]}:{where[1]} {row['operator']}")
+        print(f"{len(located)} rows found, {len(gone)} not found")
         return 1 if gone else 0
 
     runner = Runner(args)
     start = time.time()
-    tests = sorted({row["test"] for row, _ in located})
-    groups = [("unit", [t.split(":", 1)[1]]) for t in tests if t.startswith("unit:")]
-    top = [t.split(":", 1)[1] for t in tests if t.startswith("top:")]
-    if top:
-        groups.insert(0, ("top", top))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for results in pool.map(runner.run_baseline, groups):
-            runner.baseline.update(results)
-    for test in tests:
-        if test.startswith("eqy:"):
-            runner.baseline[test] = {"ok": True, "check": "", "build": 0.0, "run": 0.0,
-                                     "limits": {}}
-    unknown = [t for t in tests if t not in runner.baseline]
-    for test in unknown:
-        runner.baseline[test] = {"ok": False, "check": "unknown test kind", "build": 0.0,
-                                 "run": 0.0, "limits": {}}
     if args.clean_only:
+        run_own(runner, located)
         return 0 if all(r["ok"] for r in runner.baseline.values()) else 1
-    results = []
-    usable = [(row, n) for row, n in located if runner.baseline[row["test"]]["ok"]]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(runner.run_mutant, row, n) for row, n in usable]
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
-    for row, _ in located:
-        if not runner.baseline[row["test"]]["ok"]:
-            results.append((row, ("clean-fail", runner.baseline[row["test"]]["check"], 0.0, 0.0)))
+    shared = [(row, where) for row, where in located
+              if args.shared and row["test"].startswith("top:")]
+    shared_ids = {row["id"] for row, _ in shared}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as side:
+        schema = side.submit(runner.run_schema, shared) if shared else None
+        results = run_own(runner, [(row, n) for row, n in located if row["id"] not in shared_ids])
+        shared_results, left = schema.result() if schema else ([], [])
+    results += shared_results + run_own(runner, left)
 
     # Tally
     order = {row["id"]: i for i, (row, _) in enumerate(located)}
@@ -421,6 +570,8 @@ def main():
     count = {s: sum(1 for _, res in results if res[0] == s) for s in statuses}
     print(f"{'total':12s} {len(results):4d} {count['killed']:6d} {count['proved']:6d} "
           f"{count['survived']:8d} {count['no-build']:8d} {count['timeout']:7d}")
+    if runner.schema_build_s:
+        print(f"shared top-level build {runner.schema_build_s / 60.0:.1f} minutes")
     for row, (status, check, _, _) in results:
         note = row.get("note", "-")
         if status == "survived" and note.startswith("waived"):
