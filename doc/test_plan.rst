@@ -242,41 +242,114 @@ and a later draw (seed merlin) added m31 in the same unit and class. The ids
 of rows that left are not reused.
 
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
-command in the README. It runs the ten rows whose test is a unit testbench (m16,
-m18, m20 to m26 and m31) and the three eqy proofs (m02, m08, m15), prints the tally per
-unit, and fails on any row that is neither killed nor proved. The runs below
-were made on the shared eight-core machine with a load average of 18 to 25
-from other work, so their wall-clock times are several times those of an idle
-machine (the bank testbench builds in 25 s idle and took 141 s under that
-load). No run on an idle machine was made. The target therefore belongs with
-the coverage and formal targets, whose CI aims at half an hour, rather than in
-the ten-minute set.
+command in the README. It runs all 30 rows: the ten whose test is a unit
+testbench (m16, m18, m20 to m26 and m31), the three eqy proofs (m02, m08 and
+m15) and the 17 top-level rows (m01, m03 to m07, m09 to m14, m17 and m27 to
+m30). It prints the tally per unit and fails on any row that is neither killed
+nor proved, other than the waived m01, and on any row whose line is found
+neither at its place nor elsewhere in its unit. ``make mutants-check`` fails
+on such a row as well. Such a row leaves the table, and ``draw.py --append``
+draws its replacement.
 
-=====================================  ===========  ==========  ==========
-Run                                    Rows         Wall clock  CPU time
-=====================================  ===========  ==========  ==========
-``make mutants-ci``, three at a time,  10 killed,   19.7 min    32.5 min
-before m19 left and m31 was drawn      3 proved
-Unit testbench rows alone, an earlier  10 killed    25.2 min    21.8 min
-run
-eqy proof of m15 alone                 1 proved     14 s        22 s
-eqy proof of m08 alone                 1 proved     3.0 min     5.1 min
-eqy proof of m02 alone                 1 proved     6.0 min     3.5 min
-=====================================  ===========  ==========  ==========
+The top-level rows share one testbench build. In one copy of the RTL, the
+condition or right-hand side of each row's line is rewritten as
+``((sk_mut_pkg::sel == N) ? (new) : (old))``, where N is the row number.
+``sk_mut_pkg`` exists only in that copy and sets ``sel`` at time zero from
+the plusarg ``+MUTANT=N``, or to 0 without it. Because ``sel`` is a variable,
+Verilator folds neither arm away, and a run with ``+MUTANT=N`` computes
+exactly the row's one-line change with every other line at its old text. Each
+row then runs its test on every seed, as a row built on its own does, and the
+kill rule is unchanged. The clean runs use ``+MUTANT=0`` on the same binary.
+The two arms share one context width and sign, which keeps the change exact
+for the unsigned expressions that all 17 rows mutate. A row whose change does
+not lie inside one condition or right-hand side, or every row when the shared
+build fails, is built on its own copy instead. ``make mutants`` still builds
+each row on its own copy with only its line changed. It stays outside CI and
+serves as the cross-check. Built on its own copy for the timing below, m07
+was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and
+m04 and m07 were killed by their own builds before.
 
-The 17 top-level rows (m01, m03 to m07, m09 to m14, m17, m27 to m30) stay
-outside CI and run only under ``make mutants``, because each needs its own
-build of the top-level testbench. On a nearly idle machine (load average
-about 2) the clean build took 3 min 40 s with three compile jobs. Under the
-load above the clean build took 358 s and the rebuilds for m04 and m07 took
-466 s and 527 s, although ccache (installed through apt) held the clean
-build's objects. A one-line RTL change makes Verilator regenerate the whole
-model, and 18 of the 52 compiler calls of the two rebuilds still missed the
-cache, so a rebuild cost no less than a clean build. Seventeen such builds,
-three at a time, take six rounds of a build: about 22 minutes at the idle build
-time and 36 to 53 minutes under the load above, which leaves no room for the
-other CI targets. Lowering the C++ optimization of these builds was not
-measured.
+The table below gives the tally per unit. The unit testbench rows and the eqy
+proofs come from one run of ``make mutants-ci JOBS=2``. The shared build of
+that run was ended after 1,057 s by a termination signal from outside the run,
+and its fallback to a build per row was then stopped, so the top-level rows
+come from a run of the same script on those rows alone
+(``dv/mutants/run.py --kinds top --shared``).
+
+===========  ====  ======  ======  ================
+Unit         Rows  Killed  Proved  Survived, waived
+===========  ====  ======  ======  ================
+registers       4       2       1                 1
+sequencer       5       4       1                 0
+dma             5       5       0                 0
+scratchpads     4       3       1                 0
+transform       4       4       0                 0
+cluster         4       4       0                 0
+output          4       4       0                 0
+Total          30      26       3                 1
+===========  ====  ======  ======  ================
+
+With three rows at a time and a load average of 14 to 18, the unit testbench
+rows and the proofs took 21.8 min, the longest being the eqy proofs of m08
+(13.7 min) and m02 (11.7 min). The top-level rows took 15.1 min at a load
+average of 10 to 14, of which the shared build took 11.1 min and the runs,
+two at a time, 4.0 min. In ``make mutants-ci`` the shared build runs
+beside the unit testbench rows.
+
+The figures below show where a top-level build spends its time. They were
+taken on the shared eight-core machine with two compile jobs while other
+work kept the load average between 10 and 16, so they are well above those of
+an idle machine. Only the clean build started near idle (load 0.2, rising to
+12 while it ran).
+
+=====================================  ==========  ================================
+Build                                  Wall clock  Split
+=====================================  ==========  ================================
+Clean testbench, C++ at -O2, no        11.2 min    Verilator 43 s, C++ 10.4 min
+ccache
+One row (m07) on its own copy, C++     4.8 min     Verilator 52 s, C++ 3.9 min
+at -O0
+Shared build of the 17 top-level       11.1 min    Verilator 3.3 min (68 s of CPU
+rows, C++ at -O1                                   time), C++ 7.7 min
+=====================================  ==========  ================================
+
+Verilator inlines all of the RTL into its root module except ``sk_array``,
+which holds public registers for the fault campaign. It then joins its 137
+output files into as many unity files as there are compile jobs, here two for
+the evaluation code and two for the setup code. In the clean build these took
+443 s, 438 s, 150 s and 98 s, the runtime library 48 s and the precompiled
+headers 17 s. A one-line change alters every unity file, so ccache can reuse
+only the runtime library and a few small files, and a build per row costs as
+much as a clean build.
+The options below were weighed.
+
+=====================================  ================================================
+Option                                 Result
+=====================================  ================================================
+C++ at -O0                             C++ time down from 10.4 to 3.9 min, but the
+                                       runs about a hundred times slower: seed cedar
+                                       of dense_random ran past 4 min against 5 s at
+                                       -O2, so rejected
+C++ at -O1                             Kept for the shared build. The four
+                                       dense_random seeds ran in 38 s, two at a time
+One build for all top-level rows       Kept. 17 builds become one, and the rows'
+                                       runs take about 4 min two at a time
+Hierarchical Verilation                Not tried. The testbench reaches into
+                                       sk_cluster, sk_xform, sk_seq, sk_out and
+                                       sk_spad by hierarchical reference and through
+                                       VPI, which Verilator does not allow into a
+                                       hierarchical block. Only sk_dma and sk_regs
+                                       could be blocks, and a row outside them would
+                                       still rebuild the root
+Output groups, split size and no       Not measured. A stuck-at row lets Verilator
+inlining, with ccache                  drop variables from the root module's header,
+                                       which every file includes through the
+                                       precompiled header, so most objects would miss
+                                       the cache all the same
+Testbench without VPI and public       Not built. It would save about 13% of a build
+registers                              (section 2.5), which matters little once one
+                                       build serves every row
+=====================================  ================================================
 
 2.5 Fault campaign
 ------------------

@@ -46,7 +46,7 @@ Measured results are filled in by the runs named beside them.
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error | at most two passes plus one refetch (1,112 cycles) | 684, 307, 905 and 924 | `make test` (`retry_stages`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.85% (491 corrected, 939 detected and recovered, 567 harmless, 3 missed) | `make test` (`fault_campaign`) |
-| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (10 unit rows killed, m02, m08 and m15 proved) and `make mutants` on m04 and m07; the other 14 top-level kills are from the first run |
+| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (the 16 top-level kills from its shared build run on the top-level rows alone) |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
@@ -95,7 +95,8 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test mutants-ci
 
-`make mutants` uses ccache for its testbench rebuilds when it is installed.
+`.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
+its cache in `build/ccache`, which a clean clone starts empty.
 
 `make formal` also needs SymbiYosys with yices and yosys-abc.
 
@@ -105,15 +106,25 @@ installs the Python packages, checks the tools and runs the test command:
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests (`JOBS` runs in parallel, all cores by default) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
-| `mutants-ci` | The mutant rows whose test is a unit testbench or an eqy proof, with their tally |
-| `mutants` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test on a copy of the RTL (outside CI, because each top-level row rebuilds the testbench) |
+| `mutants-ci` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test, with their tally. The 17 top-level rows share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
+| `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
+| `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
 | `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; it fails today, because four of its seven tasks are undecided or fail, as the known-issues list says; `doc/test_plan.rst`, section 2.6) |
 
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
 `rate_c2048` (650,000 cycles), takes about a minute on its own.
-`.ci/run` on a clean clone took 20 min 53 s on an 8-core machine, of which
-`make mutants-ci` took 7.1 min. This is above the ten minutes that CI aims at.
+`.ci/run` on a clean clone took 20 min 53 s on an 8-core machine before the
+top-level mutant rows joined `make mutants-ci`, and it has not been timed
+since. On the same machine shared with other work (load average 12 to 18),
+the test command with `JOBS=2` in a fresh build folder took about an hour:
+`lint` 49 s, `elab` 55 s, `test` 37.6 min and `mutants-ci` about 22 min.
+`make test` dominates, with its top-level runs (18 min two at a time, 35 min
+of run time summed) and its testbench build (12 min). The `mutants-ci` figure
+is that of its unit testbench rows and eqy proofs (21.8 min), because the
+shared top-level build of that run was ended from outside it. The top-level
+rows alone took 15.1 min in a separate run, and they run beside the unit
+rows. This is above the ten minutes that CI aims at.
 
 ## Documents
 
