@@ -10,9 +10,9 @@ top-level test (top:<test>) is built by the top Makefile's testbench recipe
 and run on every seed that dv/run_tests.py names for the test, stopping at the
 first failing seed. With --shared, the top-level rows are written into one
 copy, each guarded by its row number, and built once; each row's runs then
-select it with +MUTANT=<number>, and the clean runs use +MUTANT=0. The clean tree is built and run first for every test in
-use; a test that fails on the clean tree can kill nothing, so its mutants
-count as failures of the run. An equivalent row (eqy:<id>) is proved with eqy
+select it with +MUTANT=<number>, and the clean runs use +MUTANT=0. The clean
+tree is built and run first for every test in use; a test that fails on the
+clean tree can kill nothing, so its mutants count as failures of the run. An equivalent row (eqy:<id>) is proved with eqy
 and dv/mutants/eqy/<id>.eqy on a clean copy (gold) and a mutated copy (gate);
 only a PASS from eqy counts.
 
