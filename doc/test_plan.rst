@@ -273,8 +273,8 @@ The table below gives the tally per unit. The unit testbench rows and the eqy
 proofs come from one run of ``make mutants-ci JOBS=2``. The shared build of
 that run was ended after 1,057 s by a termination signal from outside the run,
 and its fallback to a build per row was then stopped, so the top-level rows
-come from a run of the same script on those rows alone
-(``dv/mutants/run.py --kinds top --shared``).
+come from two runs of the same script on those rows alone
+(``dv/mutants/run.py --kinds top --shared``), which gave the same result.
 
 ===========  ====  ======  ======  ================
 Unit         Rows  Killed  Proved  Survived, waived
@@ -293,7 +293,8 @@ With three rows at a time and a load average of 14 to 18, the unit testbench
 rows and the proofs took 21.8 min, the longest being the eqy proofs of m08
 (13.7 min) and m02 (11.7 min). The top-level rows took 15.1 min at a load
 average of 10 to 14, of which the shared build took 11.1 min and the runs,
-two at a time, 4.0 min. In ``make mutants-ci`` the shared build runs
+two at a time, 4.0 min. The second run took 9.6 min while the load average
+fell from 15 to 6 (build 7.2 min, runs 2.4 min). In ``make mutants-ci`` the shared build runs
 beside the unit testbench rows.
 
 The figures below show where a top-level build spends its time. They were

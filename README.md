@@ -123,8 +123,8 @@ the test command with `JOBS=2` in a fresh build folder took about an hour:
 of run time summed) and its testbench build (12 min). The `mutants-ci` figure
 is that of its unit testbench rows and eqy proofs (21.8 min), because the
 shared top-level build of that run was ended from outside it. The top-level
-rows alone took 15.1 min in a separate run, and they run beside the unit
-rows. This is above the ten minutes that CI aims at.
+rows alone took 9.6 and 15.1 min in two separate runs, and they run beside
+the unit rows. This is above the ten minutes that CI aims at.
 
 ## Documents
 
