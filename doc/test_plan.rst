@@ -295,7 +295,9 @@ rows and the proofs took 21.8 min, the longest being the eqy proofs of m08
 average of 10 to 14, of which the shared build took 11.1 min and the runs,
 two at a time, 4.0 min. The second run took 9.6 min while the load average
 fell from 15 to 6 (build 7.2 min, runs 2.4 min). In ``make mutants-ci`` the shared build runs
-beside the unit testbench rows.
+beside the unit testbench rows. With the compiler cache that ``.ci/run`` keeps
+in the build folder, 181 of the 355 compiler calls of the timed test command
+and the second run hit the cache, which started empty.
 
 The figures below show where a top-level build spends its time. They were
 taken on the shared eight-core machine with two compile jobs while other
