@@ -1,9 +1,9 @@
 # Skoll-CNN
 
 Skoll-CNN is an INT8 convolution engine for camera perception. It runs stride-1
-3x3 layers as exact integer Winograd F(2x2, 3x3) on 16 weight-stationary 8x8
-arrays (1,024 multipliers), one per Winograd position, each with a ninth
-checksum column. Jobs are layer descriptors in a ring in DRAM. Data moves over
+3x3 layers as exact integer Winograd F(2x2, 3x3), and 1x1 layers as plain
+GEMM, on 16 weight-stationary 8x8 arrays (1,024 multipliers), one per Winograd
+position, each with a ninth checksum column. Jobs are layer descriptors in a ring in DRAM. Data moves over
 one 256-bit AXI4 manager, registers sit behind a 32-bit AXI4-Lite subordinate,
 and one level interrupt reports completion and errors.
 
@@ -19,9 +19,11 @@ and one level interrupt reports completion and errors.
 - Dense 3x3 layers, pad 0 or 1, bit-exact against direct convolution, with
   per-channel bias, int32 multiplier, shift with half-up rounding, ReLU and
   int8 saturation.
-- Any H and W from 3 to 4,096 (1 with pad 1), C from 1 to 2,048, K from 1 to
-  4,096, byte-granular NHWC addresses and strides. Above C = 512 the weight
-  rows of each pass stream through the weight store.
+- 1x1 layers on the same arrays and checks, one output pixel of a 4x4 tile
+  per array, with the same post-processing.
+- Any H and W from 3 to 4,096 (1 with pad 1 and for 1x1 layers), C from 1 to
+  2,048, K from 1 to 4,096, byte-granular NHWC addresses and strides. Above
+  C = 512 the weight rows of each pass stream through the weight store.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
@@ -93,9 +95,10 @@ established.
 ## Known issues
 
 Every known issue, missing feature and missed target is listed, with its
-reason, in `dv/known_issues.txt`. The sparse build and 1x1 layers are not
-built yet: a descriptor for a 1x1 layer ends with UNSUPPORTED, and one with
-the sparse weight format fails as invalid.
+reason, in `dv/known_issues.txt`. The sparse build is not built yet, so a
+descriptor with the sparse weight format fails as invalid (BAD_FORMAT). Its
+weight stream is specified (`doc/interface.rst`, section 5.4) and the
+reference model already computes sparse layers from it.
 
 ## Running
 
