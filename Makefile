@@ -32,7 +32,7 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               ring_wrap irq_status error_log queue_meet header_sync \
               bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
               retry_third_failure retry_weight_dbe retry_stages retry_stream \
-              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap \
+              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_drain_addr \
               deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
               rate_c256 rate_c512 rate_c2048 \
               stride_limits vfill_ready_hold flip_no_hang \

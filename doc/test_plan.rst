@@ -65,10 +65,20 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        specification's post-processing written again
                                        in the testbench: every staging word written
                                        and read back once, nothing outside the pass,
-                                       no report on clean data; a corrupted lane, a
+                                       no report on clean data; the staging writes
+                                       and read-back go through the scratchpad's
+                                       own staging bank and check port, every word
+                                       poisoned with a double error beforehand, and
+                                       each read-back must return the word last
+                                       written to its address; a corrupted lane, a
                                        wrong update count, a flip in the output
                                        transform's copy of M and a staging double
                                        error each give exactly the expected report;
+                                       a flip in the held command, drain loop,
+                                       accumulator read address, item tag, output
+                                       row or staging write address gives exactly
+                                       one kind 7 report naming its check, and the
+                                       drain ends;
                                        resets in mid-drain with the next command
                                        raised in the first cycle after reset; drain
                                        length of 64 items. A second bench
@@ -155,6 +165,12 @@ detect_fill_overlap                    A flip of the activation read half: a kin
                                        the first pass's fill is still in flight:
                                        the second pass's patch is refetched, the
                                        log names its tile, OK and exact
+detect_drain_addr                      One flip each in the output unit's held
+                                       drain command, kb loop counter,
+                                       accumulator read address, item tag,
+                                       output row and staging write address: a
+                                       kind 7 report from source 23, a rewind,
+                                       OK and exact (DR-9)
 deep_channels                          C = 513, 520 and 2,048, pad 0 and 1, K not a
                                        multiple of 8, one tile column and row past the
                                        region shape, so edge regions and sub-blocks

@@ -369,6 +369,23 @@ half, slot, kb, pass)           carried through the cluster's tag delay,
                                 and at the add
 Accumulator write request       Parity formed from the checked add-stage
 (half, address, pass)           tag, checked at the write
+Drain command held by the       Parity formed when the command is taken,
+output unit                     checked until the last accumulator read
+                                or check read is issued
+Drain loop counters (slot, kb)  Every position used must lie inside the
+                                pass, and the last item must come after
+                                exactly ``dr_ntiles`` x ``dr_nkb`` items
+Drain accumulator and           Parity formed with the request, carried
+parameter read addresses        with it, checked as it is presented
+Drain item tag (slot, kb,       Parity formed at the accumulator read,
+last, channel mask)             carried through the output transform and
+                                post-processing, checked at the staging
+                                write
+Drain output rows               The rows of every item must leave
+                                post-processing in order, 0 to 1 (0 to 7
+                                for 1x1 layers)
+Staging write address           Parity formed from the checked tag,
+                                checked at the write
 ==============================  ==========================================
 
 A failure is reported with kind 7 (address or tag parity). The input
@@ -385,12 +402,17 @@ check in bit 0, the add check in bit 1 and the write check in bit 2. A flip
 in the pass field can charge another pass than the item's. The recovery
 does not depend on it, because every rewind reruns all uncommitted passes,
 and the record of a pass that is not in flight is cleared when it is next
-written.
+written. The output unit reports with source 23, the slot of the failing
+field where it has one and the drain's own slot otherwise, and a syndrome
+that holds the command check in bit 0, the drain loop in bit 1, the read
+addresses in bit 2, the item tag in bit 3, the row order in bit 4 and the
+staging write address in bit 5. It reports once per drain.
 
 A flipped count must not keep a unit busy, because the recovery waits for
 the V fill and the drain to finish. The input transform's window loops
 therefore also end at slot 7 and cb 7, and the drain loop at slot 7 and kb
-7, whatever counts they hold. A V fill with a count of 0 or above 8 issues
+7, whatever counts they hold. A drain whose last write does not come within
+48 cycles of its last accumulator read ends with a drain loop report. A V fill with a count of 0 or above 8 issues
 at most 64 windows and is reported by the command check.
 
 The window and bank stages of the input transform ahead of the read request
@@ -398,6 +420,11 @@ The window and bank stages of the input transform ahead of the read request
 carry no parity. A flip there moves a whole window consistently for the
 transform and its sum check, and is not seen. It is listed as a known
 issue.
+
+The staging check read address of the output unit carries no parity. A flip
+there reads back another word of the pass, or a word outside it, so one
+word goes unchecked for a double error or a correct pass is rerun, and no
+output is changed.
 
 4 Interfaces
 ============
@@ -653,8 +680,9 @@ to every 1x1 pass, against 512 cycles of array work for 8 cbs. The
 interleaved read-back adds only its tail, and a drain of 8 slots and 8 kbs
 takes 535 cycles from the cycle after the command is taken to ``dr_done``
 (``make test-unit``, ``dv/unit/out``). 3x3 drains keep the read-back after the last write. A double error in the check, a lane relation failure in a
-drained word or an update count differing from ``dr_cnt_expect`` is reported
-on ``out_err_*`` before ``dr_done``. The parameter read of an item comes 5 cycles
+drained word, an update count differing from ``dr_cnt_expect`` or a failed
+address or tag check (section 3.3) is reported on ``out_err_*`` before
+``dr_done``. The parameter read of an item comes 5 cycles
 after its accumulator read. ``dr_done`` comes one cycle after the last possible
 report, and ``dr_ready`` returns the cycle after ``dr_done``. The syndrome of a
 count fault is the count read from the word, that of a staging double error is
@@ -726,5 +754,6 @@ At most one report leaves a unit per cycle. The input transform reports an
 address failure ahead of a sum mismatch of the same cycle, and the cluster
 reports lane failures, then tag failures, then V parity failures. The output unit reports 2 cycles
 after detection, in the order output transform, count, lane, lowest position
-first, and drops a second fault found in the same cycle. The sequencer logs a
+first, then address and tag checks, then a staging double error, and drops a
+second fault found in the same cycle. The sequencer logs a
 report with the tile of the slot and acts on it.

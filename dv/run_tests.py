@@ -47,6 +47,7 @@ SEEDS = {
     "flip_no_hang": [("sedge", 191), ("bulrush", 193)],
     "fault_campaign": [("lichen", 113)],
     "detect_fill_overlap": [("perch", 191), ("chub", 193)],
+    "detect_drain_addr": [("ide", 197), ("zander", 199)],
     "deep_channels": [("wren", 211)],
     "region_bounds": [("heron", 223)],
     "deep_extremes": [("osprey", 227), ("plover", 229)],

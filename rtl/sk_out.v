@@ -95,7 +95,8 @@ module sk_out (
   localparam integer TAG_KB = TAG_SLOT + SK_SLOT_W;
   localparam integer TAG_LAST = TAG_KB + KBL_W;
   localparam integer TAG_MASK = TAG_LAST + 1;
-  localparam integer TAG_W = TAG_MASK + SK_NCOL;
+  localparam integer TAG_PAR = TAG_MASK + SK_NCOL;
+  localparam integer TAG_W = TAG_PAR + 1;
 
   // The parameter word is read this many cycles after the accumulator word,
   // so that it lands as the item's first row leaves the divide by 4 (six
@@ -105,6 +106,10 @@ module sk_out (
   // Write-to-read spacing of the staging RAM, beyond the two cycles that the
   // state change already gives
   localparam integer CHECK_GAP = SK_SPAD_WR_LAT - 2;
+
+  // The last write follows the last accumulator read by a fixed latency well
+  // inside WAIT_BOUND. A lost last flag ends the wait here, with a report.
+  localparam [5:0] WAIT_BOUND = 6'd48;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DRAIN = 3'd1;
@@ -137,6 +142,9 @@ module sk_out (
   reg  [          1:0] gap_next;
   reg                  rd_issue;
   reg                  ck_issue;
+  reg  [          6:0] item_count_reg;
+  reg  [          5:0] wait_count_reg;
+  wire                 wait_lost = wait_count_reg == WAIT_BOUND;
 
   wire                 accept = dr_valid & dr_ready_reg;
   // The loop also ends at the last slot and kb that a pass can hold, so a
@@ -182,6 +190,8 @@ module sk_out (
         if (wr_last) begin
           state_next = cfg_conv1 ? ST_FLUSH : ST_CHECK;
           gap_next   = CHECK_GAP[1:0];
+        end else if (wait_count_reg == WAIT_BOUND + 6'd2) begin
+          state_next = ST_DONE;
         end
       end
 
@@ -249,6 +259,25 @@ module sk_out (
   end
 
   always @(posedge clk) begin
+    if (rst || state_reg != ST_WAIT) begin
+      wait_count_reg <= 6'd0;
+    end else begin
+      wait_count_reg <= wait_count_reg + 6'd1;
+    end
+  end
+
+  // Items walked by the read or check loop, against ntiles x nkb at the last
+  always @(posedge clk) begin
+    if (rst || accept || (state_reg == ST_WAIT && wr_last)) begin
+      item_count_reg <= 7'd0;
+    end else if (rd_issue || ck_issue) begin
+      item_count_reg <= item_count_reg + 7'd1;
+    end
+  end
+
+  reg cmd_par_reg;
+
+  always @(posedge clk) begin
     if (rst) begin
       acc_half_reg   <= 1'b0;
       stg_half_reg   <= 1'b0;
@@ -257,14 +286,17 @@ module sk_out (
       kb0_reg        <= {SK_KB_W{1'b0}};
       nkb_reg        <= {SK_NKB_W{1'b0}};
       cnt_expect_reg <= {SK_CNT_W{1'b0}};
+      cmd_par_reg    <= 1'b0;
     end else if (accept) begin
-      acc_half_reg   <= dr_acc_half;
-      stg_half_reg   <= dr_stg_half;
-      par_half_reg   <= dr_par_half;
-      ntiles_reg     <= dr_ntiles;
-      kb0_reg        <= dr_kb0;
-      nkb_reg        <= dr_nkb;
+      acc_half_reg <= dr_acc_half;
+      stg_half_reg <= dr_stg_half;
+      par_half_reg <= dr_par_half;
+      ntiles_reg <= dr_ntiles;
+      kb0_reg <= dr_kb0;
+      nkb_reg <= dr_nkb;
       cnt_expect_reg <= dr_cnt_expect;
+      cmd_par_reg    <= ^{dr_acc_half, dr_stg_half, dr_par_half, dr_ntiles, dr_kb0, dr_nkb,
+                          dr_cnt_expect};
     end
   end
 
@@ -285,6 +317,8 @@ module sk_out (
 
   reg              dacc_rd_en_reg;
   reg [ITEM_W-1:0] dacc_rd_addr_reg;
+  reg              dacc_rd_par_reg;
+  reg              dacc_kb_par_reg;
   reg [ TAG_W-1:0] issue_tag_reg;
 
   always @(posedge clk) begin
@@ -298,7 +332,11 @@ module sk_out (
   always @(posedge clk) begin
     if (rd_issue) begin
       dacc_rd_addr_reg <= {slot_reg, kb_reg};
-      issue_tag_reg    <= {ch_mask, last_item, kb_reg, slot_reg};
+      dacc_rd_par_reg <= ^{slot_reg, kb_reg};
+      dacc_kb_par_reg <= ^kb_reg;
+      issue_tag_reg <= {
+        ^{ch_mask, last_item, kb_reg, slot_reg}, ch_mask, last_item, kb_reg, slot_reg
+      };
     end
   end
 
@@ -332,6 +370,7 @@ module sk_out (
   // =========================================================================
   reg  [      PAR_LEAD-1:0] par_lead_valid;
   reg  [PAR_LEAD*KBL_W-1:0] par_lead_kb;
+  reg  [      PAR_LEAD-1:0] par_lead_par;
   reg  [        RD_LAT-1:0] par_pipe_valid;
   reg  [     SK_PAR_DW-1:0] par_reg;
 
@@ -346,7 +385,8 @@ module sk_out (
   end
 
   always @(posedge clk) begin
-    par_lead_kb <= {par_lead_kb[(PAR_LEAD-1)*KBL_W-1:0], dacc_rd_addr_reg[KBL_W-1:0]};
+    par_lead_kb  <= {par_lead_kb[(PAR_LEAD-1)*KBL_W-1:0], dacc_rd_addr_reg[KBL_W-1:0]};
+    par_lead_par <= {par_lead_par[PAR_LEAD-2:0], dacc_kb_par_reg};
   end
 
   wire par_load = par_pipe_valid[RD_LAT-1];
@@ -484,6 +524,7 @@ module sk_out (
   reg stg_wr_en_reg;
   reg wr_last_reg;
   reg [SK_STG_AW-1:0] stg_wr_addr_reg;
+  reg stg_wr_par_reg;
   reg [SK_STG_DW-1:0] stg_wr_data_reg;
 
   // Staging word slot x 8 + kb_local, or (slot x 8 + kb_local) x 4 + dy
@@ -507,6 +548,7 @@ module sk_out (
     end
     if (rq_valid && rq_odd) begin
       stg_wr_addr_reg <= rq_addr;
+      stg_wr_par_reg  <= ^rq_addr;
       stg_wr_data_reg <= {row_bytes, row0_reg};
     end
   end
@@ -577,6 +619,80 @@ module sk_out (
   assign stg_ck_rd_addr = ck_rd_addr_reg;
 
   // =========================================================================
+  // Address and tag checks
+  // =========================================================================
+  // Parity covers the held command, the accumulator and parameter read
+  // addresses, the item tag and the staging write address. The loop
+  // position must lie inside the pass and reach its last item after exactly
+  // ntiles x nkb items, the last write must come within WAIT_BOUND, and the
+  // rows of every item must leave the output transform in order.
+  localparam integer AC_CMD = 0;
+  localparam integer AC_LOOP = 1;
+  localparam integer AC_ACC = 2;
+  localparam integer AC_TAG = 3;
+  localparam integer AC_ROW = 4;
+  localparam integer AC_STG = 5;
+  localparam integer AC_N = 6;
+
+  reg [ROW_W-1:0] row_expect_reg;
+  reg [AC_N-1:0] ac_fail_reg;
+  reg [SK_SLOT_W-1:0] ac_slot_reg;
+  reg ac_seen_reg;
+
+  wire loop_issue = rd_issue | ck_issue;
+  wire [7:0] items = ntiles_reg * nkb_reg;
+  wire loop_out = ({1'b0, slot_reg} >= ntiles_reg) | ({1'b0, kb_reg} >= nkb_reg);
+  wire loop_short = last_item & ({1'b0, item_count_reg} + 8'd1 != items);
+  wire             cmd_bad = ^{acc_half_reg, stg_half_reg, par_half_reg, ntiles_reg, kb0_reg,
+                               nkb_reg, cnt_expect_reg, cmd_par_reg};
+  wire [AC_N-1:0] ac_fail;
+
+  // The command is checked until the last write or check read is issued, so
+  // that its report still comes before dr_done
+  wire cmd_live = (state_reg == ST_DRAIN) | (state_reg == ST_WAIT) | (state_reg == ST_CHECK);
+
+  assign ac_fail[AC_CMD] = cmd_live & cmd_bad;
+  assign ac_fail[AC_LOOP] = (loop_issue & (loop_out | loop_short)) | wait_lost;
+  assign ac_fail[AC_ACC]  = (dacc_rd_en_reg & (^{dacc_rd_addr_reg, dacc_rd_par_reg})) |
+      (par_rd_en & (^{par_rd_addr, par_lead_par[PAR_LEAD-1]}));
+  assign ac_fail[AC_TAG] = rq_valid & (rq_tag[TAG_PAR] != ^rq_tag[TAG_PAR-1:0]);
+  assign ac_fail[AC_ROW] = rq_valid & (rq_row != row_expect_reg);
+  assign ac_fail[AC_STG] = stg_wr_en_reg & (^{stg_wr_addr_reg, stg_wr_par_reg});
+
+  // A slot taken from a flipped field may lie outside the pass
+  wire [SK_SLOT_W-1:0] stg_wr_slot = cfg_conv1 ? stg_wr_addr_reg[SK_STG_AW-1-:SK_SLOT_W] :
+      stg_wr_addr_reg[KBL_W+:SK_SLOT_W];
+  wire [SK_SLOT_W-1:0] ac_slot_raw = ac_fail[AC_STG] ? stg_wr_slot :
+      (ac_fail[AC_TAG] | ac_fail[AC_ROW]) ? rq_tag[TAG_SLOT+:SK_SLOT_W] : slot_reg;
+  wire [SK_SLOT_W-1:0] ac_slot = ({1'b0, ac_slot_raw} < ntiles_reg) ? ac_slot_raw :
+      {SK_SLOT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst || accept) begin
+      row_expect_reg <= {ROW_W{1'b0}};
+    end else if (rq_valid) begin
+      row_expect_reg <= (row_expect_reg == last_row) ? {ROW_W{1'b0}} : row_expect_reg + 1'b1;
+    end
+  end
+
+  // One report per drain
+  always @(posedge clk) begin
+    if (rst || accept) begin
+      ac_fail_reg <= {AC_N{1'b0}};
+      ac_seen_reg <= 1'b0;
+    end else begin
+      ac_fail_reg <= ac_seen_reg ? {AC_N{1'b0}} : ac_fail;
+      ac_seen_reg <= ac_seen_reg | (|ac_fail);
+    end
+  end
+
+  always @(posedge clk) begin
+    ac_slot_reg <= ac_slot;
+  end
+
+  wire                 ac_err_valid = |ac_fail_reg;
+
+  // =========================================================================
   // Checks and fault report
   // =========================================================================
   wire                 chk_err_valid;
@@ -613,7 +729,7 @@ module sk_out (
     if (rst) begin
       out_err_valid_reg <= 1'b0;
     end else begin
-      out_err_valid_reg <= chk_err_valid | stg_dbe;
+      out_err_valid_reg <= chk_err_valid | ac_err_valid | stg_dbe;
     end
   end
 
@@ -624,6 +740,11 @@ module sk_out (
       out_err_kind_reg     <= chk_err_kind;
       out_err_slot_reg     <= chk_err_slot;
       out_err_syndrome_reg <= chk_err_syndrome;
+    end else if (ac_err_valid) begin
+      out_err_src_reg      <= SK_SRC_OUT_XFORM;
+      out_err_kind_reg     <= SK_KIND_ADDR;
+      out_err_slot_reg     <= ac_slot_reg;
+      out_err_syndrome_reg <= {{(32 - AC_N) {1'b0}}, ac_fail_reg};
     end else begin
       out_err_src_reg      <= SK_SRC_STG_RAM;
       out_err_kind_reg     <= SK_KIND_RAM_DBE;

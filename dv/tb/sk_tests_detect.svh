@@ -10,6 +10,7 @@
       "detect_acc_tag":    detect_acc_tag();
       "detect_decoded":    detect_decoded();
       "detect_fill_overlap": detect_fill_overlap();
+      "detect_drain_addr": detect_drain_addr();
       default:             found = 1'b0;
     endcase
   endtask
@@ -36,13 +37,20 @@
     DET_ACC_WR_HALF,
     DET_ACC_CODE,
     DET_ACT_CODE,
-    DET_WT_CODE
+    DET_WT_CODE,
+    DET_DRAIN_CMD,
+    DET_DRAIN_LOOP,
+    DET_DRAIN_ACC_ADDR,
+    DET_DRAIN_TAG,
+    DET_DRAIN_ROW,
+    DET_DRAIN_STG_ADDR
   } sk_detect_site_e;
 
 `define SK_DET_IN sk_tb_top.u_dut.u_xform.u_in
 `define SK_DET_CL sk_tb_top.u_dut.u_cluster
 `define SK_DET_ACC sk_tb_top.u_dut.u_cluster.u_acc_stage
 `define SK_DET_SPAD sk_tb_top.u_dut.u_spad
+`define SK_DET_OUT sk_tb_top.u_dut.u_out
 
 // A generate index must be a constant, so each bank or array is a case item
 `define SK_DET_EACH(M) \
@@ -175,6 +183,36 @@
             `SK_DET_EACH(SK_DET_ACT_CODE)
             default: ;
           endcase
+          done = 1;
+        end
+        DET_DRAIN_CMD:
+        if (`SK_DET_OUT.state_reg === 3'd1) begin
+          `SK_DET_OUT.nkb_reg[index] <= ~`SK_DET_OUT.nkb_reg[index];
+          done = 1;
+        end
+        DET_DRAIN_LOOP:
+        if (`SK_DET_OUT.state_reg === 3'd1) begin
+          `SK_DET_OUT.kb_reg[index] <= ~`SK_DET_OUT.kb_reg[index];
+          done = 1;
+        end
+        DET_DRAIN_ACC_ADDR:
+        if (`SK_DET_OUT.dacc_rd_en_reg === 1'b1) begin
+          `SK_DET_OUT.dacc_rd_addr_reg[index] <= ~`SK_DET_OUT.dacc_rd_addr_reg[index];
+          done = 1;
+        end
+        DET_DRAIN_TAG:
+        if (`SK_DET_OUT.u_xform.valid_reg[0] === 1'b1) begin
+          `SK_DET_OUT.u_xform.tag_reg[index] <= ~`SK_DET_OUT.u_xform.tag_reg[index];
+          done = 1;
+        end
+        DET_DRAIN_ROW:
+        if (`SK_DET_OUT.u_xform.valid_reg[0] === 1'b1) begin
+          `SK_DET_OUT.u_xform.row_reg[index] <= ~`SK_DET_OUT.u_xform.row_reg[index];
+          done = 1;
+        end
+        DET_DRAIN_STG_ADDR:
+        if (`SK_DET_OUT.stg_wr_en_reg === 1'b1) begin
+          `SK_DET_OUT.stg_wr_addr_reg[index] <= ~`SK_DET_OUT.stg_wr_addr_reg[index];
           done = 1;
         end
         default:
@@ -394,6 +432,27 @@
     detect_job(DET_ACC_RD_ADDR, 0, $urandom_range(0, 5), 25);
     detect_job(DET_ACC_WR_ADDR, 0, $urandom_range(0, 5), 25);
     detect_job(DET_ACC_WR_HALF, 0, 0, 25);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // detect_drain_addr
+  // -------------------------------------------------------------------------
+  // The output unit's held command, drain loop, accumulator read address,
+  // item tag, output row and staging write address: each flip is seen by the
+  // drain's address checks and the pass is rerun.
+  task detect_drain_addr();
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(90, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    detect_job(DET_DRAIN_CMD, 0, $urandom_range(0, 1), 23);
+    detect_job(DET_DRAIN_LOOP, 0, $urandom_range(0, 2), 23);
+    detect_job(DET_DRAIN_ACC_ADDR, 0, $urandom_range(0, 5), 23);
+    detect_job(DET_DRAIN_TAG, 0, $urandom_range(0, 15), 23);
+    detect_job(DET_DRAIN_ROW, 0, 0, 23);
+    detect_job(DET_DRAIN_STG_ADDR, 0, $urandom_range(0, 5), 23);
   endtask
 
   // -------------------------------------------------------------------------

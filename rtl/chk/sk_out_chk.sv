@@ -220,7 +220,8 @@ module sk_out_chk (
   assert property (@(posedge clk) disable iff (rst)
     out_err_valid |->
       ((out_err_kind == SK_KIND_LANE || out_err_kind == SK_KIND_COUNT) && out_err_src < 5'd16) ||
-      (out_err_kind == SK_KIND_OUT_SUM && out_err_src == SK_SRC_OUT_XFORM) ||
+      ((out_err_kind == SK_KIND_OUT_SUM || out_err_kind == SK_KIND_ADDR) &&
+       out_err_src == SK_SRC_OUT_XFORM) ||
       (out_err_kind == SK_KIND_RAM_DBE && out_err_src == SK_SRC_STG_RAM));
 
   a_err_slot :

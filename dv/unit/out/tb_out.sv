@@ -12,6 +12,7 @@ module tb_out;
   localparam int N_CLEAN = 120;
   localparam int N_FAULTS = 80;
   localparam int N_RESETS = 6;
+  localparam int N_ADDR = 48;
 
   // Latency allowance of a drain beyond its item slots, in cycles
   localparam int DRAIN_TAIL = 40;
@@ -199,16 +200,96 @@ module tb_out;
   end
 
   // =========================================================================
-  // Staging RAM monitor
+  // Staging RAM
+  // =========================================================================
+  // The drain writes and reads back through the scratchpad's own staging
+  // bank and check port, so that a read-back racing the held write is seen.
+  // Every word is poisoned with a double error before a drain.
+  localparam int STG_LANE_DW = 64;
+  localparam int STG_LANES = SK_STG_DW / STG_LANE_DW;
+  localparam int STG_LANE_CW = STG_LANE_DW + 8;
+  localparam int STG_CW = STG_LANES * STG_LANE_CW;
+
+  wire [2*STG_CW-1:0] stg_code;
+  wire [SK_STG_DW-1:0] ck_data;
+  wire bank_dbe;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STG_LANES-1:0] ck_dec_dbe;
+  wire ck_dec_half;
+  wire [SK_STG_AW-1:0] ck_dec_addr;
+  wire [STG_LANES-1:0] ck_sbe;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sk_spad_bank #(
+      .LANES   (STG_LANES),
+      .LANE_DW (STG_LANE_DW),
+      .TAIL_DW (0),
+      .DW      (SK_STG_DW),
+      .CW      (STG_CW),
+      .AW      (SK_STG_AW),
+      .DEPTH   (STG_WORDS),
+      .TWO_PORT(0)
+  ) u_stg (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (stg_wr_en),
+      .wr_half(stg_wr_half),
+      .wr_addr(stg_wr_addr),
+      .wr_data(stg_wr_data),
+      .rd_en  ({stg_ck_rd_en & stg_ck_rd_half, stg_ck_rd_en & ~stg_ck_rd_half}),
+      .rd_addr({stg_ck_rd_addr, stg_ck_rd_addr}),
+      .rd_code(stg_code)
+  );
+
+  sk_spad_port #(
+      .LANES    (STG_LANES),
+      .LANE_DW  (STG_LANE_DW),
+      .TAIL_DW  (0),
+      .DW       (SK_STG_DW),
+      .CW       (STG_CW),
+      .NCODE    (STG_LANES),
+      .AW       (SK_STG_AW),
+      .ZERO_IDLE(0)
+  ) u_stg_ck_port (
+      .clk     (clk),
+      .rst     (rst),
+      .req_en  (stg_ck_rd_en),
+      .req_half(stg_ck_rd_half),
+      .req_addr(stg_ck_rd_addr),
+      .code    (stg_code),
+      .dec_dbe (ck_dec_dbe),
+      .dec_half(ck_dec_half),
+      .dec_addr(ck_dec_addr),
+      .data    (ck_data),
+      .sbe     (ck_sbe),
+      .dbe     (bank_dbe)
+  );
+
+  // Two flipped bits in every codeword of a word
+  localparam logic [STG_CW-1:0] POISON = {STG_LANES{{(STG_LANE_CW - 2) {1'b0}}, 2'b11}};
+
+  task automatic poison_staging();
+    for (int n = 0; n < STG_WORDS; n++) begin
+      u_stg.g_one_port.g_half[0].u_ram.mem[n] = POISON;
+      u_stg.g_one_port.g_half[1].u_ram.mem[n] = POISON;
+    end
+  endtask
+
+  // =========================================================================
+  // Staging monitor
   // =========================================================================
   logic [SK_STG_DW-1:0] stg_mem[2][STG_WORDS];
   int stg_writes[2][STG_WORDS];
   int stg_write_cycle[2][STG_WORDS];
   int stg_checks[2][STG_WORDS];
   int ck_early = 0;
+  int ck_stale = 0;
   int dbe_half = -1;
   int dbe_addr = -1;
   logic [1:0] ck_hit_pipe = 2'b00;
+  logic [1:0] ck_pipe_valid = 2'b00;
+  logic [SK_STG_DW-1:0] ck_pipe_word[2];
 
   always @(posedge clk) begin
     if (!rst && stg_wr_en) begin
@@ -227,9 +308,15 @@ module tb_out;
       ck_hit_pipe[0],
       stg_ck_rd_en && int'(stg_ck_rd_half) == dbe_half && int'(stg_ck_rd_addr) == dbe_addr
     };
+
+    // The read-back returns the word last written to its address
+    ck_pipe_valid <= {ck_pipe_valid[0], !rst && stg_ck_rd_en};
+    ck_pipe_word[0] <= stg_mem[stg_ck_rd_half][stg_ck_rd_addr];
+    ck_pipe_word[1] <= ck_pipe_word[0];
+    if (ck_pipe_valid[1] && ck_data !== ck_pipe_word[1]) ck_stale++;
   end
 
-  assign stg_ck_rd_dbe = ck_hit_pipe[1];
+  assign stg_ck_rd_dbe = bank_dbe | ck_hit_pipe[1];
 
   task automatic clear_staging();
     for (int h = 0; h < 2; h++) begin
@@ -239,6 +326,8 @@ module tb_out;
       end
     end
     ck_early = 0;
+    ck_stale = 0;
+    poison_staging();
   endtask
 
   // =========================================================================
@@ -477,11 +566,12 @@ module tb_out;
     end
     check(bad == 0 && unwritten == 0, $sformatf(
           "%s: %0d words wrong, %0d not written once", name, bad, unwritten));
-    check(unchecked == 0 && ck_early == 0, $sformatf(
-          "%s: %0d words not read back once, %0d read back before their write",
+    check(unchecked == 0 && ck_early == 0 && ck_stale == 0, $sformatf(
+          "%s: %0d words not read back once, %0d read back before their write, %0d read back with other data",
           name,
           unchecked,
-          ck_early
+          ck_early,
+          ck_stale
           ));
     check(stray == 0, $sformatf("%s: %0d writes or reads outside the pass", name, stray));
   endtask
@@ -630,6 +720,126 @@ module tb_out;
   endtask
 
   // =========================================================================
+  // Address and tag flips
+  // =========================================================================
+  // One bit of a routing register is flipped in mid-drain. The drain must
+  // end, and exactly one address report (kind 7) must name the check.
+  typedef enum int {
+    A_CMD,
+    A_LOOP,
+    A_ACC,
+    A_TAG,
+    A_ROW,
+    A_STG
+  } addr_site_t;
+
+  string addr_name[6] = '{"command", "loop", "acc address", "tag", "row", "staging address"};
+  int addr_seen[6];
+  int addr_runs[6];
+
+  task automatic run_addr(input bit conv1, input addr_site_t site);
+    cmd_t c;
+    int cycles;
+    int n = 0;
+    int found = 0;
+    int other = 0;
+    int bit_index;
+    bit placed = 0;
+    string name;
+
+    // At least two items, so that the flip lands before the last read
+    gen_cmd(c, conv1);
+    if (c.ntiles < 2) c.ntiles = 2;
+    fill_memories(c);
+    clear_staging();
+    reports.delete();
+    dbe_half = -1;
+    late_reports = 0;
+    name = $sformatf("%s %s flip, drain %0d x %0d", conv1 ? "1x1" : "3x3", addr_name[site],
+                     c.ntiles, c.nkb);
+
+    // Checkers would see the flipped values first
+    $assertoff;
+    issue(c);
+    repeat ($urandom_range(0, (c.ntiles * c.nkb - 1) * (conv1 ? 8 : 2) / 2)) @(negedge clk);
+    while (!placed && n < DONE_TIMEOUT) begin
+      case (site)
+        A_CMD:
+        if (dut.state_reg == 3'd1 || dut.state_reg == 3'd2) begin
+          bit_index = $urandom_range(0, 3);
+          case ($urandom_range(0, 2))
+            0: dut.ntiles_reg[bit_index] = ~dut.ntiles_reg[bit_index];
+            1: dut.nkb_reg[bit_index] = ~dut.nkb_reg[bit_index];
+            default: dut.stg_half_reg = ~dut.stg_half_reg;
+          endcase
+          placed = 1;
+        end
+        A_LOOP:
+        if (dut.state_reg == 3'd1) begin
+          bit_index = $urandom_range(0, 2);
+          if ($urandom_range(0, 1)) dut.slot_reg[bit_index] = ~dut.slot_reg[bit_index];
+          else dut.kb_reg[bit_index] = ~dut.kb_reg[bit_index];
+          placed = 1;
+        end
+        A_ACC:
+        if (dut.dacc_rd_en_reg) begin
+          bit_index = $urandom_range(0, SK_ACCB_AW - 1);
+          dut.dacc_rd_addr_reg[bit_index] = ~dut.dacc_rd_addr_reg[bit_index];
+          placed = 1;
+        end
+        A_TAG:
+        if (dut.u_xform.valid_reg[0]) begin
+          bit_index = $urandom_range(0, dut.TAG_W - 1);
+          dut.u_xform.tag_reg[bit_index] = ~dut.u_xform.tag_reg[bit_index];
+          placed = 1;
+        end
+        A_ROW:
+        if (dut.u_xform.valid_reg[0]) begin
+          bit_index = conv1 ? $urandom_range(0, 2) : 0;
+          dut.u_xform.row_reg[bit_index] = ~dut.u_xform.row_reg[bit_index];
+          placed = 1;
+        end
+        default:
+        if (dut.stg_wr_en_reg) begin
+          bit_index = $urandom_range(0, SK_STG_AW - 1);
+          dut.stg_wr_addr_reg[bit_index] = ~dut.stg_wr_addr_reg[bit_index];
+          placed = 1;
+        end
+      endcase
+      if (!placed) begin
+        @(negedge clk);
+        n++;
+      end
+    end
+    check(placed, {name, ": flip placed"});
+    wait_done(cycles);
+    repeat (4) @(negedge clk);
+    $asserton;
+
+    foreach (reports[i]) begin
+      if (reports[i].kind == int'(SK_KIND_ADDR)) begin
+        if (reports[i].src == int'(SK_SRC_OUT_XFORM) && reports[i].slot < c.ntiles &&
+            reports[i].syndrome == (1 << int'(site))) begin
+          found++;
+        end else begin
+          other++;
+        end
+      end
+    end
+    check(cycles > 0, {name, ": dr_done"});
+    check(late_reports == 0, {name, ": no report after dr_done"});
+    check(found == 1 && other == 0, $sformatf(
+          "%s: %0d address reports as expected, %0d others, %0d reports in all",
+          name,
+          found,
+          other,
+          reports.size()
+          ));
+    if (found == 1 && other == 0) addr_seen[site]++;
+    addr_runs[site]++;
+  endtask
+
+  // =========================================================================
   // Reset in mid-drain, then a command in the first cycle after it
   // =========================================================================
   task automatic run_reset(input bit conv1);
@@ -674,6 +884,7 @@ module tb_out;
       late_reports = 0;
       run_fault(n % 2, fault_t'(1 + (n / 2) % 4));
     end
+    for (int n = 0; n < N_ADDR; n++) run_addr(n % 2, addr_site_t'((n / 2) % 6));
     for (int n = 0; n < N_RESETS; n++) run_reset(n % 2);
 
     check(full_drain[0] > 0 && full_drain[1] > 0, "full 8 x 8 drains seen in both modes");
@@ -683,6 +894,10 @@ module tb_out;
     $display("Faults reported as expected (runs):");
     for (int f = 1; f < 5; f++) begin
       $display("  %-8s %3d of %3d", fault_name[f], fault_seen[f], fault_runs[f]);
+    end
+    $display("Address flips reported as expected (runs):");
+    for (int a = 0; a < 6; a++) begin
+      $display("  %-16s %3d of %3d", addr_name[a], addr_seen[a], addr_runs[a]);
     end
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_out failed");
