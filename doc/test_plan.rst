@@ -411,12 +411,15 @@ was stopped unfinished after 20 minutes, with 648 of its 3,168 partitions
 done, so m01 is waived.
 
 Row m19 left the table when its line was removed from the input transform,
-and a later draw (seed merlin) added m31 in the same unit and class. The ids
+and a later draw (seed merlin) added m31 in the same unit and class. Row m22
+left when the weight transform's checksum-weight register was reworked for 1x1
+layers, and a draw with seed peregrine added m32, also a transform datapath
+line. The ids
 of rows that left are not reused.
 
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
 command in the README. It runs all 30 rows: the ten whose test is a unit
-testbench (m16, m18, m20 to m26 and m31), the three eqy proofs (m02, m08 and
+testbench (m16, m18, m20, m21, m23 to m26, m31 and m32), the three eqy proofs (m02, m08 and
 m15) and the 17 top-level rows (m01, m03 to m07, m09 to m14, m17 and m27 to
 m30). It prints the tally per unit and fails on any row that is neither killed
 nor proved, other than the waived m01, and on any row whose line is found
