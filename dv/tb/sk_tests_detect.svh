@@ -71,8 +71,10 @@
   localparam int DET_ACT_CW = 72;
   localparam int DET_ACC_CW = 9 * 39 + 14;
   localparam int DET_WT_CW = 9 * 72;
+  localparam int DET_SRC_OUT = 23;  // output unit, which repeats a drain
 
   int unsigned detect_rewinds;
+  int unsigned detect_repeats;
 
   // Flips one bit of the site once it holds a live item, on a falling edge.
   // unit is the bank or array where the site has one per bank or array, and
@@ -230,6 +232,7 @@
     while (fault.armed) begin
       @(negedge env.sys.clk);
       if (sk_tb_top.u_dut.u_seq.rewind === 1'b1) detect_rewinds++;
+      if (sk_tb_top.u_dut.u_seq.u_pass.dr_repeat === 1'b1) detect_repeats++;
     end
   endtask
 
@@ -239,8 +242,9 @@
   // The flip lands once the first pass has accumulated, so earlier passes
   // have committed and later ones are in flight. With a source given, the
   // flip must be reported with that source and the address kind, and
-  // recovered: a rewind, status OK, no suspect and exact output. Without
-  // one, the flip must be corrected: no report, no rewind and exact output.
+  // recovered: a rewind (a repeated drain for the output unit's checks),
+  // status OK, no suspect and exact output. Without one, the flip must be
+  // corrected: no report, no rewind and exact output.
   // Assertions are off while the job runs, because the flip misroutes an
   // item by construction and the unit checkers see it. This simulator
   // switches every assertion at once, so the job is judged by its status,
@@ -261,6 +265,7 @@
 
     env.read(sk_reg::job_count, count_before);
     detect_rewinds = 0;
+    detect_repeats = 0;
     flipped        = 0;
     fault.armed    = 1;
     fork
@@ -292,7 +297,12 @@
     if (source >= 0) begin
       sk_report::check(log_count(data0, source, 7) >= 1, $sformatf(
                        "%s: no log entry with source %0d and kind 7", what, source));
-      sk_report::check(detect_rewinds >= 1, $sformatf("%s: no rewind", what));
+      if (source == DET_SRC_OUT) begin
+        sk_report::check(detect_rewinds + detect_repeats >= 1, $sformatf(
+                         "%s: no rewind and no repeated drain", what));
+      end else begin
+        sk_report::check(detect_rewinds >= 1, $sformatf("%s: no rewind", what));
+      end
     end else begin
       sk_report::check(data0.size() == 0, $sformatf(
                        "%s: %0d log entries for a corrected flip", what, data0.size()));
