@@ -723,7 +723,9 @@ module tb_out;
   // Address and tag flips
   // =========================================================================
   // One bit of a routing register is flipped in mid-drain. The drain must
-  // end, and exactly one address report (kind 7) must name the check.
+  // end, and exactly one address report (kind 7) must name the check. A
+  // flipped count can fail the loop check in the same cycle, so other
+  // syndrome bits may be set as well.
   typedef enum int {
     A_CMD,
     A_LOOP,
@@ -819,7 +821,7 @@ module tb_out;
     foreach (reports[i]) begin
       if (reports[i].kind == int'(SK_KIND_ADDR)) begin
         if (reports[i].src == int'(SK_SRC_OUT_XFORM) && reports[i].slot < c.ntiles &&
-            reports[i].syndrome == (1 << int'(site))) begin
+            (reports[i].syndrome & (1 << int'(site))) != 0) begin
           found++;
         end else begin
           other++;
