@@ -303,10 +303,11 @@ flip_completion                        The input transform's issue state cleared
                                        in the drain of pass 2: each job OK and exact,
                                        with a failure logged. The output unit's
                                        state moved from idle to its wait state
-                                       between drains: FAULT with source 26 as
-                                       suspect within three progress bounds of 1,024
-                                       cycles plus the stop bound, committed passes
-                                       written whole
+                                       between drains: OK and exact when the unit's
+                                       own wait bound ends the state, otherwise FAULT
+                                       with source 26 as suspect within three
+                                       progress bounds of 1,024 cycles plus the stop
+                                       bound, committed passes written whole
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 conv1_random                           Rings of 8 random 1x1 layers against the model

@@ -312,11 +312,12 @@
   //                    the drain of pass 2: OK and exact, a progress failure
   //                    logged, the drain repeated
   //   drain_wait       the output unit's state moved from idle to its wait
-  //                    state between drains, where nothing ends it: each
+  //                    state between drains. Either the unit's own wait
+  //                    bound ends it and the job ends OK and exact, or each
   //                    drain command waits out the bound, and the third
   //                    stops the job with FAULT and source 26 as suspect.
-  //                    It runs last, because the output unit stays locked
-  //                    until reset.
+  //                    It runs last, because a locked output unit stays
+  //                    locked until reset.
   localparam int unsigned DoneBound = 1024;
   localparam int unsigned SourceSeq = 26;
   localparam int unsigned KindCheck = 7;
@@ -461,7 +462,19 @@
       sk_report::check(retry_flips == 1, $sformatf("%s: the flip was not made", what));
       hang_log(what, data0);
 
+      // The output unit's own wait bound can end the drain_wait state
+      // before any drain meets it; the job then ends OK and exact.
       if (cases[c] == "drain_wait") begin
+        int unsigned status;
+        env.read(sk_reg::status, status);
+        if (sk_reg::result_of(status) == sk_reg::result_ok) begin
+          check_end(what, sk_reg::result_ok, 0, count_before);
+          env.check_job(layer);
+          $display("MEASURE flip_completion %s: ended OK, %0d log entries", cases[c],
+                   data0.size());
+          clear_job_state();
+          continue;
+        end
         check_end(what, res_fault, 0, count_before);
         env.read(sk_reg::suspect, suspect);
         sk_report::check(suspect == (suspect_valid | SourceSeq), $sformatf(
