@@ -636,44 +636,60 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 285 jobs and 645,150 cycles. 99.95% of them were
-corrected, detected or harmless, against the target of 99%. The run left 169
-flips in passes discarded or rerun for another flip and 73 RAM flips whose word
-was not read again out of the count, along with 5 flips drawn after the
-2,000th, and it saw one correction with no flipped word read, which was not
-traced further. The table gives the classes per site class.
+design counted 2,000 flips in 301 jobs and 639,201 cycles. 99.80% of them were
+corrected, detected or harmless, against the target of 99%. The run left 158
+flips in passes discarded or rerun for another flip and 64 RAM flips whose word
+was not read again out of the count. The table gives the classes per site
+class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                165          0        118        0        47       0
-PE product                    107          0         74        0        33       0
-PE V, column 0                 85          0         55        0        30       0
-PE V, columns 1-8             117          0         78        0        39       0
-PE active weight              103          0         57        1        45       0
-PE shadow weight               76          0         60        0        16       0
-PE valid and swap              39          0          9        0        30       0
-Checksum column                94          0         58        0        36       0
-Skew and weight delay          54          0         31        0        23       0
-Deskew                         59          0         42        0        17       0
-Accumulate stage               70          0         39        0        31       0
-Array checks                   35          0         32        0         3       0
-Input transform               109          0         83        1        25       0
-Input sum check                53          0         39        0        14       0
-Weight transform              100          0         46        0        54       0
-Output transform              120          0         51        0        68       1
-Output checks                  96          0         13        0        83       0
-Activation RAM                124        123          1        0         0       0
-V RAM                          85         85          0        0         0       0
-Weight RAM                     87         87          0        0         0       0
-Accumulator RAM                94         94          0        0         0       0
-Staging RAM                   128        128          0        0         0       0
-Total                       2,000        517        886        2       594       1
+PE partial sum                159          0        119        0        40       0
+PE product                     96          0         72        0        24       0
+PE V, column 0                 76          0         47        0        29       0
+PE V, columns 1-8             103          0         70        0        33       0
+PE active weight              107          0         56        0        51       0
+PE shadow weight               78          0         55        0        23       0
+PE valid and swap              52          0         17        0        35       0
+Checksum column                86          0         56        0        30       0
+Skew and weight delay          59          0         33        0        26       0
+Deskew                         70          0         50        0        20       0
+Accumulate stage               95          0         57        0        38       0
+Array checks                   29          0         28        0         1       0
+Input transform               124          0         98        0        26       0
+Input sum check                63          0         48        0        15       0
+Weight transform              109          0         47        0        62       0
+Output transform              112          0         42        0        66       4
+Output checks                  81          0         25        0        56       0
+Activation RAM                108        107          1        0         0       0
+V RAM                          91         91          0        0         0       0
+Weight RAM                     82         82          0        0         0       0
+Accumulator RAM               100        100          0        0         0       0
+Staging RAM                   120        120          0        0         0       0
+Total                       2,000        500        921        0       575       4
+==========================  =====  =========  =========  =======  ========  ======
 
-==================================================  ===  =======  ===============  ==========================
-Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass      Effect
-==================================================  ===  =======  ===============  ==========================
-u_out.u_xform.tag_reg                               48   45,645   campaign_10, 31  49 output bytes wrong
+The four misses are listed below with the layer and pass in which the flip
+fell. Each is a quotient register of the output transform, which holds (Y +
+2) >>> 2 after the full-width output-transform check and carries no check of
+its own (known issue campaign_misses).
+
+==================================================  ===  =======  ================  ===================
+Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass       Effect
+==================================================  ===  =======  ================  ===================
+u_out.u_xform.g_lane[2].q1_reg                      11   179,201  campaign_58, 0    1 output byte wrong
+u_out.u_xform.g_lane[0].q0_reg                      11   221,985  campaign_80, 7    1 output byte wrong
+u_out.u_xform.g_lane[0].q0_reg                      23   447,659  campaign_172, 0   1 output byte wrong
+u_out.u_xform.g_lane[7].q0_reg                      12   508,856  campaign_205, 12  1 output byte wrong
+==================================================  ===  =======  ================  ===================
+
+Runs on earlier designs of the same day missed other flips that are now
+covered: a swap skew register of a PE row (the checksum PE has its own swap
+chain now), an input-transform column offset (the window registers carry
+parity now) and the output-transform tag (the drain tags carry parity now).
+One of them also missed a flip of the weight transform's row index (known
+issue wt_row_index).
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -690,38 +706,41 @@ one k-group and one chunk per pass. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
-(seed bracken, 66 s) on the design with 1x1 layers counted 300 flips in 81
-jobs and 237,123 cycles. 72 were corrected, 128 detected and recovered, 100
-harmless, none stopped and none missed, so 100% against the target of 99%. The run left 31
-flips in passes rerun for another flip and 12 RAM flips whose word was not
-read again out of the count. The table gives the classes.
+(seed bracken) on the present design counted 300 flips in 84 jobs and 250,001
+cycles. 74 were corrected, 120 detected and recovered, 105 harmless, none
+stopped and one missed, so 99.67% against the target of 99%. The miss was a
+quotient register of the output transform (u_out.u_xform.g_lane[6].q0_reg bit
+19, cycle 47,259, conv1_campaign_17 pass 3, 1 output byte wrong), as in the
+2,000-flip run. The run left 26 flips in passes rerun for another flip and 18
+RAM flips whose word was not read again out of the count. The table gives the
+classes.
 
 =====================  =====  =========  =========  ========  ======
 Class                  Flips  Corrected  Recovered  Harmless  Missed
 =====================  =====  =========  =========  ========  ======
-PE partial sum            20          0         15         5       0
-PE product                18          0         10         8       0
-PE V, column 0             8          0          5         3       0
-PE V, columns 1-8         16          0         12         4       0
-PE active weight          21          0          9        12       0
-PE shadow weight          16          0         10         6       0
-PE valid and swap          8          0          1         7       0
-Checksum column            9          0          7         2       0
-Skew and weight delay      8          0          3         5       0
-Deskew                    12          0          8         4       0
-Accumulate stage          13          0          9         4       0
-Array checks               6          0          5         1       0
-Input transform           17          0         14         3       0
-Input sum check           10          0          5         5       0
-Weight transform          18          0          4        14       0
-Output transform          20          0         10        10       0
-Output checks              8          0          1         7       0
-Activation RAM            17         17          0         0       0
-V RAM                     10         10          0         0       0
-Weight RAM                16         16          0         0       0
+PE partial sum            32          0         20        12       0
+PE product                22          0         14         8       0
+PE V, column 0             5          0          2         3       0
+PE V, columns 1-8         13          0          9         4       0
+PE active weight          16          0          8         8       0
+PE shadow weight          13          0          5         8       0
+PE valid and swap          8          0          3         5       0
+Checksum column           12          0          6         6       0
+Skew and weight delay      7          0          3         4       0
+Deskew                    10          0          6         4       0
+Accumulate stage          18          0         11         7       0
+Array checks               4          0          3         1       0
+Input transform           10          0          9         1       0
+Input sum check            7          0          5         2       0
+Weight transform          15          0          5        10       0
+Output transform          22          0          9        12       1
+Output checks             12          0          2        10       0
+Activation RAM            21         21          0         0       0
+V RAM                     14         14          0         0       0
+Weight RAM                12         12          0         0       0
 Accumulator RAM           11         11          0         0       0
-Staging RAM               18         18          0         0       0
-Total                    300         72        128       100       0
+Staging RAM               16         16          0         0       0
+Total                    300         74        120       105       1
 =====================  =====  =========  =========  ========  ======
 
 The public registers cost build and run time in every top-level test, because

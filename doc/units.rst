@@ -188,8 +188,8 @@ Weight fill     A (kb, cb) block is 64 bytes at WT_ADDR + (kb x CB + cb) x 64.
                 Row r (section 4.6) holds the 8 weights of input channel ci,
                 weight co in byte co of codeword 0. Codewords 1 to 8 hold zero
                 data
-Input           The window of a slot starts at local pixel (4 (ty - ty0), 4 (tx
-transform       - tx0)). V of array p is pixel (dy, dx), sign-extended to 11
+Input           The window of a slot starts at local pixel (4 (ty - ty0),
+transform       4 (tx - tx0)). V of array p is pixel (dy, dx), sign-extended to 11
                 bits with its parity, and zero outside the tensor. The sum
                 check compares the sum of the 16 V values of a channel with the
                 sum of the 16 decoded pixels (s = (1, 1, 1, 1)). Latencies are
