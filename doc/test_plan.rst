@@ -446,12 +446,10 @@ serves as the cross-check. Built on its own copy for the timing below, m07
 was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and
 m04 and m07 were killed by their own builds before.
 
-The table below gives the tally per unit. The unit testbench rows and the eqy
-proofs come from one run of ``make mutants-ci JOBS=2``. The shared build of
-that run was ended after 1,057 s by a termination signal from outside the run,
-and its fallback to a build per row was then stopped, so the top-level rows
-come from two runs of the same script on those rows alone
-(``dv/mutants/run.py --kinds top --shared``), which gave the same result.
+The table below gives the tally per unit from the run of ``make mutants-ci``
+inside ``.ci/run`` on a clean clone of the present design (eight cores, with
+one synthesis run beside it). The whole target took 7.6 min, of which the
+shared top-level build took 3.4 min.
 
 ===========  ====  ======  ======  ================
 Unit         Rows  Killed  Proved  Survived, waived
@@ -466,8 +464,9 @@ output          4       4       0                 0
 Total          30      26       3                 1
 ===========  ====  ======  ======  ================
 
-With three rows at a time and a load average of 14 to 18, the unit testbench
-rows and the proofs took 21.8 min, the longest being the eqy proofs of m08
+Earlier runs on a machine loaded by other work were slower. With three rows
+at a time and a load average of 14 to 18, the unit testbench rows and the
+proofs took 21.8 min, the longest being the eqy proofs of m08
 (13.7 min) and m02 (11.7 min). The top-level rows took 15.1 min at a load
 average of 10 to 14, of which the shared build took 11.1 min and the runs,
 two at a time, 4.0 min. The second run took 9.6 min while the load average

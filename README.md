@@ -53,7 +53,7 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.80% (500 corrected, 921 detected and recovered, 575 harmless, 4 missed) | `make test` (`fault_campaign`) |
-| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` (the 16 top-level kills from its shared build run on the top-level rows alone) |
+| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
@@ -130,17 +130,11 @@ its cache in `build/ccache`, which a clean clone starts empty.
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
 `rate_c2048` (650,000 cycles), takes about a minute on its own.
-`.ci/run` on a clean clone took 20 min 53 s on an 8-core machine before the
-top-level mutant rows joined `make mutants-ci`, and it has not been timed
-since. On the same machine shared with other work (load average 12 to 18),
-the test command with `JOBS=2` in a fresh build folder took about an hour:
-`lint` 49 s, `elab` 55 s, `test` 37.6 min and `mutants-ci` about 22 min.
-`make test` dominates, with its top-level runs (18 min two at a time, 35 min
-of run time summed) and its testbench build (12 min). The `mutants-ci` figure
-is that of its unit testbench rows and eqy proofs (21.8 min), because the
-shared top-level build of that run was ended from outside it. The top-level
-rows alone took 9.6 and 15.1 min in two separate runs, and they run beside
-the unit rows. This is above the ten minutes that CI aims at.
+`.ci/run` on a clean clone with an empty HOME took 27 min 34 s on an 8-core
+machine, with one synthesis run beside it: `lint` and `elab` 1.4 min, `test`
+18.7 min (unit testbenches, the top-level testbench build and 88 top-level
+runs) and `mutants-ci` 7.6 min, of which the shared top-level mutant build
+took 3.4 min. This is above the ten minutes that CI aims at.
 
 ## Documents
 
