@@ -78,22 +78,24 @@ known-issues list gives the cause of each figure below 85%.
 | sk_dma | 73,574 | 11,452 | 0 | +1,514 | +784 |
 | sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
 | sk_xform | 68,925 | 10,702 | 0 | +1,529 | +624 |
-| sk_out | 251,943 | 27,359 | 0 | +352 | +322 |
+| sk_out | 286,894 | 27,890 | 0 | +345 | -341 |
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
 
-No path fails, and the constraints hold no timing exception. The sk_regs,
-sk_seq and sk_dma rows were measured on the present RTL
-(`make synth SYN_UNITS="sk_seq sk_dma sk_regs"`), and the sk_xform row on
+The constraints hold no timing exception. One path fails: in sk_out the
+job-level input cfg_conv1, taken with the full 834 ps input delay, reaches
+the output transform's registers through the 1x1 row select at -341 ps
+(known issue out_conv1_input). The sk_regs, sk_seq, sk_dma and sk_out rows
+were measured on the present RTL (`make synth SYN_UNITS="sk_seq sk_dma
+sk_regs"` and `make synth SYN_UNITS=sk_out`), and the sk_xform row on
 the transform RTL with 1x1 layers and the window parity, just before the
 shared SECDED word decoder gained error flags that the transform leaves
 unconnected (`make synth SYN_UNITS=sk_xform`). The sk_acc_stage RTL has not
-changed since its row was measured. The
-sk_spad, sk_out and sk_cluster rows were measured before tile-pass retry, the
-address and tag parity, the SECDED decode in the readers, the weight
-streaming for deep layers and 1x1 layers were added, and have not been
-measured again, so the timing of the whole present design is not
-established.
+changed since its row was measured. The sk_spad and sk_cluster rows were
+measured before tile-pass retry, the address and tag parity, the SECDED
+decode in the readers, the weight streaming for deep layers and 1x1 layers
+were added, and have not been measured again, so the timing of the whole
+present design is not established.
 
 ## Known issues
 
