@@ -104,6 +104,22 @@ localparam integer SK_ACCB_CW = SK_NLANE * SK_ACC_LANE_CW + SK_CNT_CW;  // 365
 localparam integer SK_STG_AW = 8;
 localparam integer SK_STG_DW = 256;
 
+// Sparse build: 4-tile sub-blocks, per-array weight banks and block lists.
+// Bank word 4 n + q holds rows q and q + 4 of block n of the array's list.
+localparam integer SK_SP_SLOTS = 4;  // tiles per sparse sub-block
+localparam integer SK_SVB_AW = 5;  // sparse V RAM word: cb_local x 4 + slot
+localparam integer SK_WB_AW = 8;  // weight bank words per array
+localparam integer SK_WB_ROW_DW = SK_NCOL * SK_U_W;  // 96
+localparam integer SK_WB_ROW_CW = SK_WB_ROW_DW + 8;  // 104
+localparam integer SK_WB_DW = 2 * SK_WB_ROW_DW;  // 192
+localparam integer SK_WB_CW = 2 * SK_WB_ROW_CW;  // 208
+localparam integer SK_BL_AW = 6;  // block list entries per array
+localparam integer SK_BL_DW = 12;  // guest, kb_local, cb
+localparam integer SK_BL_CW = SK_BL_DW + 6;  // 18
+localparam integer SK_BLK_MAX = 64;  // blocks per array per k-group
+localparam integer SK_BLKCNT_W = 7;  // 0 to 64
+localparam integer SK_CHUNK_W = 5;  // chunk index, 0 to 31
+
 // ===========================================================================
 // Pipeline latencies shared between units
 // ===========================================================================
@@ -139,6 +155,7 @@ localparam [7:0] SK_RES_BAD_SIZE = 8'h03;
 localparam [7:0] SK_RES_BAD_ALIGN = 8'h04;
 localparam [7:0] SK_RES_BAD_STRIDE = 8'h05;
 localparam [7:0] SK_RES_UNSUPPORTED = 8'h06;
+localparam [7:0] SK_RES_BAD_WEIGHTS = 8'h07;
 localparam [7:0] SK_RES_DESC_BUS = 8'h10;
 localparam [7:0] SK_RES_SLVERR = 8'h11;
 localparam [7:0] SK_RES_DECERR = 8'h12;
@@ -161,6 +178,7 @@ localparam [4:0] SK_SRC_OUT_XFORM = 5'd23;
 localparam [4:0] SK_SRC_BUS = 5'd24;
 localparam [4:0] SK_SRC_ACC_TAG = 5'd25;  // accumulate address and tags
 localparam [4:0] SK_SRC_SEQ = 5'd26;  // sequencer progress check
+localparam [4:0] SK_SRC_LIST_RAM = 5'd27;  // sparse block lists
 
 localparam integer SK_KIND_W = 3;
 localparam [2:0] SK_KIND_LANE = 3'd0;
