@@ -29,7 +29,7 @@ Unit                         Module         Job
                                             accumulate stage
 7 Output unit                sk_out         Drain, A^T M A, post-processing,
                                             staging and its check
-8 Sparse weight decoder      sk_sparse_dec  Sparse build only (not yet built)
+8 Sparse weight decoder      sk_sparse_dec  Weight streams into banks and lists
 ===========================  =============  =======================================
 
 2 Work decomposition
@@ -213,6 +213,57 @@ Write-out       Pixel (4 ty + dy, 4 tx + dx) of a slot is written from staging
                 word ``(slot x 8 + kb_local) x 4 + dy``, bytes 8 dx to 8 dx + 7,
                 where it lies below Ho and Wo
 ==============  ===============================================================
+
+2.6 Sparse build
+----------------
+
+The sparse build (``sk_top`` with SPARSE = 1, file list ``rtl/sk_sparse.f``)
+has no dense weight store and no weight transform. Every layer, 3x3 with WFMT 1
+and 1x1 with WFMT 0, runs on per-array block lists and weight banks that the
+sparse decoder (``sk_sparse_dec``) fills once per k-group. The other units are
+those of the dense build, with the changes below.
+
+A sub-block is 4 tiles, a 2x2 square in Z-Morton order, so a pass uses slots 0
+to 3. The loop nest, outermost first, is k-group, region, sub-block, chunk.
+The k-group rule is that of section 2.1. The banks hold one k-group, so the
+next k-group is loaded only when every pass of the current one has committed.
+Its parameters are fetched by the weight fill as in a streamed dense layer
+(``wf_rows`` = 0, ``wf_par`` = 1).
+
+Array r holds a list of up to 64 blocks and a bank of 256 words for the
+k-group. Block n of the list has its 8 rows in bank words 4 n to 4 n + 3, where
+word 4 n + q holds row q in bits 95:0 and row q + 4 in bits 191:96. The fields
+of a list entry are listed below.
+
+=====  ========  ==============================================================
+Bits   Field     Meaning
+=====  ========  ==============================================================
+11     GUEST     0: position r (home); 1: position (r - 1) mod 16 (guest)
+10:8   KB        kb within the k-group
+7:0    CB        cb of the block; its chunk is CB / 8
+=====  ========  ==============================================================
+
+Entries are in order of chunk, then kb, then cb, then position. The entries of
+one chunk are therefore contiguous, and an array can have none in a chunk. In
+a 1x1 layer every (kb, cb) block of the k-group is written to every array, as
+a home block, with weight (ci, co) sign-extended to 12 bits in column co of row
+ci. Every array then holds the same list.
+
+For each chunk every array walks its own entries. A block takes 4 cycles: its
+4 bank words are read in consecutive cycles, row q goes to the array's first
+load port at once and row q + 4 to its second port 4 cycles later, and the
+block's 4 slots follow its reads by 4 cycles, so the reads of the next block
+overlap them. The V of a slot comes from the array's home or guest V RAM at
+``cb mod 8 x 4 + slot``. The arrays meet when every array has issued its last
+block of the chunk, and the next chunk can start in the cycle after.
+
+The accumulator word of a home block of slot s is ``s x 8 + kb``, and that of
+a guest block ``(s + 4) x 8 + kb``. The first block of each (kb, guest) in a
+pass writes without reading. The decoder counts the entries of each (array,
+kb, guest), and the drain takes these counts as the expected update counts. A
+word whose expected count is 0 is read as zero. The drain of (slot s, kb)
+reads the home and the guest words of all arrays and forms position p's M as
+the home word of array p plus the guest word of array (p + 1) mod 16.
 
 3 Pass pipeline
 ===============

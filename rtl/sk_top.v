@@ -314,6 +314,58 @@ module sk_top #(
   wire [             SK_STG_DW-1:0] stg_rd_data;
   wire [                       4:0] corr_inc;
 
+  // Sparse weight path
+  wire                                 sd_valid;
+  wire                                 sd_ready;
+  wire                                 sd_first;
+  wire                                 sd_again;
+  wire [                  SK_KB_W-1:0] sd_kb0;
+  wire [                 SK_NKB_W-1:0] sd_nkb;
+  wire                                 sd_done;
+  wire                                 sd_err;
+  wire                                 sd_rd_valid;
+  wire                                 sd_rd_ready;
+  wire [                SK_ADDR_W-1:0] sd_rd_addr;
+  wire [                         15:0] sd_rd_beats;
+  wire                                 sd_beat_valid;
+  wire                                 sd_beat_ready;
+  wire [                SK_AXI_DW-1:0] sd_beat_data;
+  wire [                  SK_NARR-1:0] wb_wr_en;
+  wire [                 SK_WB_AW-1:0] wb_wr_addr;
+  wire [                 SK_WB_DW-1:0] wb_wr_data;
+  wire [                  SK_NARR-1:0] wb_rd_en;
+  wire [         SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
+  wire [         SK_NARR*SK_WB_CW-1:0] wb_rd_data;
+  wire [                  SK_NARR-1:0] bl_wr_en;
+  wire [                 SK_BL_AW-1:0] bl_wr_addr;
+  wire [                 SK_BL_DW-1:0] bl_wr_data;
+  wire [                  SK_NARR-1:0] bl_rd_en;
+  wire [         SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
+  wire [         SK_NARR*SK_BL_DW-1:0] bl_rd_data;
+  wire [      SK_NARR*SK_BLKCNT_W-1:0] sd_len;
+  wire                                 cnt_rd_en;
+  wire [                          2:0] cnt_rd_kb;
+  wire                                 cnt_rd_guest;
+  wire [      SK_NARR*SK_BLKCNT_W-1:0] cnt_rd_data;
+  wire                                 sw_valid;
+  wire                                 sw_ready;
+  wire                                 sw_first;
+  wire                                 sw_last;
+  wire [               SK_CHUNK_W-1:0] sw_chunk;
+  wire [                          2:0] sw_ntiles;
+  wire                                 sw_v_half;
+  wire                                 sw_acc_half;
+  wire [                SK_PASS_W-1:0] sw_pass;
+  wire                                 sw_done;
+  wire [                SK_PASS_W-1:0] cl_rd_pass;
+  wire [                  SK_NARR-1:0] svb_rd_en;
+  wire [                  SK_NARR-1:0] svb_rd_guest;
+  wire [        SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
+  wire [                  SK_NARR-1:0] sacc_rd_en;
+  wire [       SK_NARR*SK_ACCB_AW-1:0] sacc_rd_addr;
+  wire [                  SK_NARR-1:0] sacc_wr_en;
+  wire [       SK_NARR*SK_ACCB_AW-1:0] sacc_wr_addr;
+
   // Fault reports to the sequencer
   wire                              sp_err_valid;
   wire [              SK_SRC_W-1:0] sp_err_src;
@@ -395,7 +447,9 @@ module sk_top #(
   // =========================================================================
   // Layer sequencer
   // =========================================================================
-  sk_seq u_seq (
+  sk_seq #(
+      .SPARSE(SPARSE)
+  ) u_seq (
       .clk               (clk),
       .rst               (rst),
       .job_valid         (job_valid),
@@ -533,13 +587,34 @@ module sk_top #(
       .out_err_src       (out_err_src),
       .out_err_kind      (out_err_kind),
       .out_err_slot      (out_err_slot),
-      .out_err_syndrome  (out_err_syndrome)
+      .out_err_syndrome  (out_err_syndrome),
+      .sd_valid        (sd_valid),
+      .sd_ready        (sd_ready),
+      .sd_first        (sd_first),
+      .sd_again        (sd_again),
+      .sd_kb0          (sd_kb0),
+      .sd_nkb          (sd_nkb),
+      .sd_done         (sd_done),
+      .sd_err          (sd_err),
+      .sw_valid        (sw_valid),
+      .sw_ready        (sw_ready),
+      .sw_first        (sw_first),
+      .sw_last         (sw_last),
+      .sw_chunk        (sw_chunk),
+      .sw_ntiles       (sw_ntiles),
+      .sw_v_half       (sw_v_half),
+      .sw_acc_half     (sw_acc_half),
+      .sw_pass         (sw_pass),
+      .sw_done         (sw_done),
+      .cl_rd_pass      (cl_rd_pass)
   );
 
   // =========================================================================
   // DMA
   // =========================================================================
-  sk_dma u_dma (
+  sk_dma #(
+      .SPARSE(SPARSE)
+  ) u_dma (
       .clk           (clk),
       .rst           (rst),
       .m_axi_awaddr  (m_axi_awaddr),
@@ -648,7 +723,14 @@ module sk_top #(
       .stg_rd_en     (stg_rd_en),
       .stg_rd_half   (stg_rd_half),
       .stg_rd_addr   (stg_rd_addr),
-      .stg_rd_data   (stg_rd_data)
+      .stg_rd_data   (stg_rd_data),
+      .sd_rd_valid     (sd_rd_valid),
+      .sd_rd_ready     (sd_rd_ready),
+      .sd_rd_addr      (sd_rd_addr),
+      .sd_rd_beats     (sd_rd_beats),
+      .sd_beat_valid   (sd_beat_valid),
+      .sd_beat_ready   (sd_beat_ready),
+      .sd_beat_data    (sd_beat_data)
   );
 
   assign m_axi_awid = 1'b0;
@@ -657,7 +739,9 @@ module sk_top #(
   // =========================================================================
   // Scratchpads
   // =========================================================================
-  sk_spad u_spad (
+  sk_spad #(
+      .SPARSE(SPARSE)
+  ) u_spad (
       .clk           (clk),
       .rst           (rst),
       .act_wr_en     (act_wr_en),
@@ -720,7 +804,26 @@ module sk_top #(
       .sp_err_valid  (sp_err_valid),
       .sp_err_src    (sp_err_src),
       .sp_err_half   (sp_err_half),
-      .sp_err_addr   (sp_err_addr)
+      .sp_err_addr   (sp_err_addr),
+      .svb_rd_en       (svb_rd_en),
+      .svb_rd_guest    (svb_rd_guest),
+      .svb_rd_addr     (svb_rd_addr),
+      .wb_wr_en        (wb_wr_en),
+      .wb_wr_addr      (wb_wr_addr),
+      .wb_wr_data      (wb_wr_data),
+      .wb_rd_en        (wb_rd_en),
+      .wb_rd_addr      (wb_rd_addr),
+      .wb_rd_data      (wb_rd_data),
+      .bl_wr_en        (bl_wr_en),
+      .bl_wr_addr      (bl_wr_addr),
+      .bl_wr_data      (bl_wr_data),
+      .bl_rd_en        (bl_rd_en),
+      .bl_rd_addr      (bl_rd_addr),
+      .bl_rd_data      (bl_rd_data),
+      .sacc_rd_en      (sacc_rd_en),
+      .sacc_rd_addr    (sacc_rd_addr),
+      .sacc_wr_en      (sacc_wr_en),
+      .sacc_wr_addr    (sacc_wr_addr)
   );
 
   // =========================================================================
@@ -776,7 +879,9 @@ module sk_top #(
   // =========================================================================
   // Systolic cluster
   // =========================================================================
-  sk_cluster u_cluster (
+  sk_cluster #(
+      .SPARSE(SPARSE)
+  ) u_cluster (
       .clk            (clk),
       .rst            (rst),
       .wrow_valid     (wrow_valid),
@@ -807,13 +912,40 @@ module sk_top #(
       .cl_err_kind    (cl_err_kind),
       .cl_err_slot    (cl_err_slot),
       .cl_err_syndrome(cl_err_syndrome),
-      .cl_err_pass    (cl_err_pass)
+      .cl_err_pass    (cl_err_pass),
+      .sw_valid        (sw_valid),
+      .sw_ready        (sw_ready),
+      .sw_first        (sw_first),
+      .sw_last         (sw_last),
+      .sw_chunk        (sw_chunk),
+      .sw_ntiles       (sw_ntiles),
+      .sw_v_half       (sw_v_half),
+      .sw_acc_half     (sw_acc_half),
+      .sw_pass         (sw_pass),
+      .sw_done         (sw_done),
+      .cl_rd_pass      (cl_rd_pass),
+      .sd_len          (sd_len),
+      .svb_rd_en       (svb_rd_en),
+      .svb_rd_guest    (svb_rd_guest),
+      .svb_rd_addr     (svb_rd_addr),
+      .wb_rd_en        (wb_rd_en),
+      .wb_rd_addr      (wb_rd_addr),
+      .wb_rd_data      (wb_rd_data),
+      .bl_rd_en        (bl_rd_en),
+      .bl_rd_addr      (bl_rd_addr),
+      .bl_rd_data      (bl_rd_data),
+      .sacc_rd_en      (sacc_rd_en),
+      .sacc_rd_addr    (sacc_rd_addr),
+      .sacc_wr_en      (sacc_wr_en),
+      .sacc_wr_addr    (sacc_wr_addr)
   );
 
   // =========================================================================
   // Output unit
   // =========================================================================
-  sk_out u_out (
+  sk_out #(
+      .SPARSE(SPARSE)
+  ) u_out (
       .clk             (clk),
       .rst             (rst),
       .cfg_conv1       (cfg_conv1),
@@ -849,10 +981,71 @@ module sk_top #(
       .out_err_src     (out_err_src),
       .out_err_kind    (out_err_kind),
       .out_err_slot    (out_err_slot),
-      .out_err_syndrome(out_err_syndrome)
+      .out_err_syndrome(out_err_syndrome),
+      .cnt_rd_en       (cnt_rd_en),
+      .cnt_rd_kb       (cnt_rd_kb),
+      .cnt_rd_guest    (cnt_rd_guest),
+      .cnt_rd_data     (cnt_rd_data)
   );
 
-  // The sparse weight decoder and its 16 weight banks take the place of the
-  // dense weight store and weight transform in the sparse build.
+  // =========================================================================
+  // Sparse weight decoder
+  // =========================================================================
+  generate
+    if (SPARSE != 0) begin : g_sparse
+      sk_sparse_dec u_sparse_dec (
+          .clk          (clk),
+          .rst          (rst),
+          .flush        (dma_stop),
+          .cfg_conv1    (cfg_conv1),
+          .cfg_c        (cfg_c),
+          .cfg_k        (cfg_k),
+          .cfg_cb       (cfg_cb),
+          .cfg_wt_addr  (cfg_wt_addr),
+          .sd_valid     (sd_valid),
+          .sd_ready     (sd_ready),
+          .sd_first     (sd_first),
+          .sd_again     (sd_again),
+          .sd_kb0       (sd_kb0),
+          .sd_nkb       (sd_nkb),
+          .sd_done      (sd_done),
+          .sd_err       (sd_err),
+          .sd_rd_valid  (sd_rd_valid),
+          .sd_rd_ready  (sd_rd_ready),
+          .sd_rd_addr   (sd_rd_addr),
+          .sd_rd_beats  (sd_rd_beats),
+          .sd_beat_valid(sd_beat_valid),
+          .sd_beat_ready(sd_beat_ready),
+          .sd_beat_data (sd_beat_data),
+          .wb_wr_en     (wb_wr_en),
+          .wb_wr_addr   (wb_wr_addr),
+          .wb_wr_data   (wb_wr_data),
+          .bl_wr_en     (bl_wr_en),
+          .bl_wr_addr   (bl_wr_addr),
+          .bl_wr_data   (bl_wr_data),
+          .sd_len       (sd_len),
+          .cnt_rd_en    (cnt_rd_en),
+          .cnt_rd_kb    (cnt_rd_kb),
+          .cnt_rd_guest (cnt_rd_guest),
+          .cnt_rd_data  (cnt_rd_data)
+      );
+    end else begin : g_dense
+      assign sd_ready      = 1'b0;
+      assign sd_done       = 1'b0;
+      assign sd_err        = 1'b0;
+      assign sd_rd_valid   = 1'b0;
+      assign sd_rd_addr    = {SK_ADDR_W{1'b0}};
+      assign sd_rd_beats   = 16'd0;
+      assign sd_beat_ready = 1'b0;
+      assign wb_wr_en      = {SK_NARR{1'b0}};
+      assign wb_wr_addr    = {SK_WB_AW{1'b0}};
+      assign wb_wr_data    = {SK_WB_DW{1'b0}};
+      assign bl_wr_en      = {SK_NARR{1'b0}};
+      assign bl_wr_addr    = {SK_BL_AW{1'b0}};
+      assign bl_wr_data    = {SK_BL_DW{1'b0}};
+      assign sd_len        = {(SK_NARR * SK_BLKCNT_W) {1'b0}};
+      assign cnt_rd_data   = {(SK_NARR * SK_BLKCNT_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule
