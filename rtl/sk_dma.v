@@ -79,6 +79,13 @@ module sk_dma (
     wf_par,
     wf_row0,
     wf_done,
+    sd_rd_valid,
+    sd_rd_ready,
+    sd_rd_addr,
+    sd_rd_beats,
+    sd_beat_valid,
+    sd_beat_ready,
+    sd_beat_data,
     wo_valid,
     wo_ready,
     wo_stg_half,
@@ -197,6 +204,13 @@ module sk_dma (
   input wire wf_par;
   input wire [SK_WT_AW-1:0] wf_row0;
   output wire wf_done;
+  input wire sd_rd_valid;
+  output wire sd_rd_ready;
+  input wire [SK_ADDR_W-1:0] sd_rd_addr;
+  input wire [15:0] sd_rd_beats;
+  output wire sd_beat_valid;
+  input wire sd_beat_ready;
+  output wire [SK_AXI_DW-1:0] sd_beat_data;
   input wire wo_valid;
   output wire wo_ready;
   input wire wo_stg_half;
@@ -258,6 +272,13 @@ module sk_dma (
   wire [SK_AXI_DW-1:0] wt_beat_data;
   wire wt_drop;
   wire wt_idle;
+
+  wire sd_req_valid;
+  wire sd_req_ready;
+  wire [SK_ADDR_W-1:0] sd_req_addr;
+  wire [3:0] sd_req_len;
+  wire sd_drop;
+  wire sd_seg_free;
 
   wire piece_valid;
   wire piece_ready;
@@ -359,6 +380,14 @@ module sk_dma (
       .wt_beat_ready (wt_beat_ready),
       .wt_beat_data  (wt_beat_data),
       .wt_drop       (wt_drop),
+      .sd_req_valid  (sd_req_valid),
+      .sd_req_ready  (sd_req_ready),
+      .sd_req_addr   (sd_req_addr),
+      .sd_req_len    (sd_req_len),
+      .sd_beat_valid (sd_beat_valid),
+      .sd_beat_ready (sd_beat_ready),
+      .sd_beat_data  (sd_beat_data),
+      .sd_drop       (sd_drop),
       .rd_err_valid  (rd_err_valid),
       .rd_err_resp   (rd_err_resp),
       .rd_err_addr   (rd_err_addr),
@@ -439,6 +468,27 @@ module sk_dma (
       .par_wr_addr (par_wr_addr),
       .par_wr_data (par_wr_data),
       .idle        (wt_idle)
+  );
+
+  // =========================================================================
+  // Sparse decoder runs
+  // =========================================================================
+  // No run is taken while beats of abandoned runs are still being dropped.
+  // The dense build ties sd_rd_valid low, so the splitter stays idle there.
+  assign sd_rd_ready = sd_seg_free && !abandon_rd && !sd_drop;
+
+  sk_dma_seg u_sd_seg (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (abandon_rd),
+      .load      (sd_rd_valid && sd_rd_ready),
+      .load_addr (sd_rd_addr),
+      .load_beats(sd_rd_beats),
+      .free      (sd_seg_free),
+      .req_valid (sd_req_valid),
+      .req_ready (sd_req_ready),
+      .req_addr  (sd_req_addr),
+      .req_len   (sd_req_len)
   );
 
   // =========================================================================
@@ -560,7 +610,8 @@ module sk_dma (
     if (rst) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= rd_idle && act_idle && wt_idle && wr_idle && bus_idle && rd_out_reg == 5'd0 &&
+      idle_reg <= rd_idle && act_idle && wt_idle && !sd_req_valid && wr_idle && bus_idle &&
+          rd_out_reg == 5'd0 &&
           wr_out_reg == 4'd0 && !err_valid_reg && !held_valid_reg;
     end
   end

@@ -37,6 +37,14 @@ module sk_dma_rd (
     wt_beat_ready,
     wt_beat_data,
     wt_drop,
+    sd_req_valid,
+    sd_req_ready,
+    sd_req_addr,
+    sd_req_len,
+    sd_beat_valid,
+    sd_beat_ready,
+    sd_beat_data,
+    sd_drop,
     rd_err_valid,
     rd_err_resp,
     rd_err_addr,
@@ -50,6 +58,7 @@ module sk_dma_rd (
   localparam [1:0] CL_DESC = 2'd0;
   localparam [1:0] CL_ACT = 2'd1;
   localparam [1:0] CL_WT = 2'd2;
+  localparam [1:0] CL_SD = 2'd3;
 
   localparam integer BEAT_ADDR_W = SK_ADDR_W - 5;
   localparam integer QUEUE_W = 2 + BEAT_ADDR_W;
@@ -90,6 +99,14 @@ module sk_dma_rd (
   input wire wt_beat_ready;
   output wire [SK_AXI_DW-1:0] wt_beat_data;
   output wire wt_drop;
+  input wire sd_req_valid;
+  output wire sd_req_ready;
+  input wire [SK_ADDR_W-1:0] sd_req_addr;
+  input wire [3:0] sd_req_len;
+  output wire sd_beat_valid;
+  input wire sd_beat_ready;
+  output wire [SK_AXI_DW-1:0] sd_beat_data;
+  output wire sd_drop;
   output wire rd_err_valid;
   output wire [1:0] rd_err_resp;
   output wire [SK_ADDR_W-1:0] rd_err_addr;
@@ -98,52 +115,61 @@ module sk_dma_rd (
   // =========================================================================
   // Descriptor fetch
   // =========================================================================
-  reg                  desc_ready_reg;
-  reg                  desc_ar_reg;
-  reg                  desc_wait_reg;
-  reg  [SK_ADDR_W-1:0] desc_addr_reg;
-  reg                  desc_beat_reg;
-  reg                  desc_err_reg;
-  reg  [SK_DESC_W-1:0] desc_data_reg;
-  reg                  desc_rsp_valid_reg;
-  reg                  desc_rsp_err_reg;
+  reg desc_ready_reg;
+  reg desc_ar_reg;
+  reg desc_wait_reg;
+  reg [SK_ADDR_W-1:0] desc_addr_reg;
+  reg desc_beat_reg;
+  reg desc_err_reg;
+  reg [SK_DESC_W-1:0] desc_data_reg;
+  reg desc_rsp_valid_reg;
+  reg desc_rsp_err_reg;
 
   // Bursts per client, for dropping the data of abandoned work
-  reg  [          4:0] desc_cnt_reg;
-  reg  [          4:0] act_cnt_reg;
-  reg  [          4:0] wt_cnt_reg;
-  reg                  desc_drop_reg;
-  reg                  act_drop_reg;
-  reg                  wt_drop_reg;
+  reg [4:0] desc_cnt_reg;
+  reg [4:0] act_cnt_reg;
+  reg [4:0] wt_cnt_reg;
+  reg [4:0] sd_cnt_reg;
+  reg desc_drop_reg;
+  reg act_drop_reg;
+  reg wt_drop_reg;
+  reg sd_drop_reg;
 
   // =========================================================================
   // Address arbitration
   // =========================================================================
-  reg                  arvalid_reg;
-  reg  [SK_ADDR_W-1:0] araddr_reg;
-  reg  [          3:0] arlen_reg;
-  reg                  rr_wt_reg;
+  reg arvalid_reg;
+  reg [SK_ADDR_W-1:0] araddr_reg;
+  reg [3:0] arlen_reg;
+  reg rr_wt_reg;
+  reg rr_sd_reg;
 
-  wire                 q_full;
-  wire                 q_empty;
-  wire [          4:0] q_count;
-  wire [  QUEUE_W-1:0] q_head;
+  wire q_full;
+  wire q_empty;
+  wire [4:0] q_count;
+  wire [QUEUE_W-1:0] q_head;
 
-  wire                 ar_free = !arvalid_reg || m_axi_arready;
-  wire                 can_issue = ar_free && !q_full;
-  wire                 desc_cand = desc_ar_reg && !abandon_desc;
-  wire                 act_cand = act_req_valid && !abandon && !act_drop_reg;
-  wire                 wt_cand = wt_req_valid && !abandon && !wt_drop_reg;
+  wire ar_free = !arvalid_reg || m_axi_arready;
+  wire can_issue = ar_free && !q_full;
+  wire desc_cand = desc_ar_reg && !abandon_desc;
+  wire act_cand = act_req_valid && !abandon && !act_drop_reg;
+  wire wt_cand = wt_req_valid && !abandon && !wt_drop_reg;
+  wire sd_cand = sd_req_valid && !abandon && !sd_drop_reg;
+  wire slot_cand = wt_cand || sd_cand;
 
-  // The descriptor goes first, then activation and weight bursts alternate
-  wire                 grant_desc = can_issue && desc_cand;
-  wire                 grant_act = can_issue && !desc_cand && act_cand && (!wt_cand || !rr_wt_reg);
-  wire                 grant_wt = can_issue && !desc_cand && wt_cand && (!act_cand || rr_wt_reg);
-  wire                 grant = grant_desc || grant_act || grant_wt;
+  // The descriptor goes first, then activation and weight-slot bursts
+  // alternate. The weight fill and the sparse decoder share the weight slot
+  // and alternate within it.
+  wire grant_desc = can_issue && desc_cand;
+  wire grant_act = can_issue && !desc_cand && act_cand && (!slot_cand || !rr_wt_reg);
+  wire grant_slot = can_issue && !desc_cand && slot_cand && (!act_cand || rr_wt_reg);
+  wire grant_wt = grant_slot && wt_cand && (!sd_cand || !rr_sd_reg);
+  wire grant_sd = grant_slot && sd_cand && (!wt_cand || rr_sd_reg);
+  wire grant = grant_desc || grant_act || grant_slot;
 
-  reg  [          1:0] grant_client;
-  reg  [SK_ADDR_W-1:0] grant_addr;
-  reg  [          3:0] grant_len;
+  reg [1:0] grant_client;
+  reg [SK_ADDR_W-1:0] grant_addr;
+  reg [3:0] grant_len;
 
   always @(*) begin
     grant_client = CL_DESC;
@@ -157,6 +183,10 @@ module sk_dma_rd (
       grant_client = CL_WT;
       grant_addr   = wt_req_addr;
       grant_len    = wt_req_len;
+    end else if (grant_sd) begin
+      grant_client = CL_SD;
+      grant_addr   = sd_req_addr;
+      grant_len    = sd_req_len;
     end
   end
 
@@ -164,11 +194,14 @@ module sk_dma_rd (
     if (rst) begin
       arvalid_reg <= 1'b0;
       rr_wt_reg   <= 1'b0;
+      rr_sd_reg   <= 1'b0;
     end else begin
       if (grant) arvalid_reg <= 1'b1;
       else if (m_axi_arready) arvalid_reg <= 1'b0;
       if (grant_act) rr_wt_reg <= 1'b1;
-      else if (grant_wt) rr_wt_reg <= 1'b0;
+      else if (grant_slot) rr_wt_reg <= 1'b0;
+      if (grant_wt) rr_sd_reg <= 1'b1;
+      else if (grant_sd) rr_sd_reg <= 1'b0;
     end
   end
 
@@ -211,19 +244,23 @@ module sk_dma_rd (
   wire head_desc = head_client == CL_DESC;
   wire head_act = head_client == CL_ACT;
   wire head_wt = head_client == CL_WT;
+  wire head_sd = head_client == CL_SD;
 
   wire [4:0] desc_cnt_next = desc_cnt_reg + {4'd0, grant_desc} - {4'd0, q_pop && head_desc};
   wire [4:0] act_cnt_next = act_cnt_reg + {4'd0, grant_act} - {4'd0, q_pop && head_act};
   wire [4:0] wt_cnt_next = wt_cnt_reg + {4'd0, grant_wt} - {4'd0, q_pop && head_wt};
+  wire [4:0] sd_cnt_next = sd_cnt_reg + {4'd0, grant_sd} - {4'd0, q_pop && head_sd};
 
   always @(posedge clk) begin
     if (rst) begin
       desc_cnt_reg  <= 5'd0;
       act_cnt_reg   <= 5'd0;
       wt_cnt_reg    <= 5'd0;
+      sd_cnt_reg    <= 5'd0;
       desc_drop_reg <= 1'b0;
       act_drop_reg  <= 1'b0;
       wt_drop_reg   <= 1'b0;
+      sd_drop_reg   <= 1'b0;
     end else begin
       desc_cnt_reg  <= desc_cnt_next;
       act_cnt_reg   <= act_cnt_next;
@@ -231,6 +268,8 @@ module sk_dma_rd (
       desc_drop_reg <= (desc_drop_reg || abandon_desc) && desc_cnt_next != 5'd0;
       act_drop_reg  <= (act_drop_reg || abandon) && act_cnt_next != 5'd0;
       wt_drop_reg   <= (wt_drop_reg || abandon) && wt_cnt_next != 5'd0;
+      sd_cnt_reg    <= sd_cnt_next;
+      sd_drop_reg   <= (sd_drop_reg || abandon) && sd_cnt_next != 5'd0;
     end
   end
 
@@ -281,9 +320,9 @@ module sk_dma_rd (
   wire beat_err = beat_resp[1];
 
   wire head_drop = (head_desc && desc_drop_reg) || (head_act && act_drop_reg) ||
-      (head_wt && wt_drop_reg);
+      (head_wt && wt_drop_reg) || (head_sd && sd_drop_reg);
   wire dest_ready = head_drop || head_desc || (head_act && act_beat_ready) ||
-      (head_wt && wt_beat_ready);
+      (head_wt && wt_beat_ready) || (head_sd && sd_beat_ready);
 
   assign r_pop = !r_empty && !q_empty && dest_ready;
   assign q_pop = r_pop && beat_last;
@@ -291,8 +330,10 @@ module sk_dma_rd (
   wire take_desc = r_pop && head_desc && !head_drop;
   assign act_beat_valid = r_pop && head_act && !head_drop;
   assign wt_beat_valid  = r_pop && head_wt && !head_drop;
+  assign sd_beat_valid  = r_pop && head_sd && !head_drop;
   assign act_beat_data  = beat_data;
   assign wt_beat_data   = beat_data;
+  assign sd_beat_data   = beat_data;
 
   // One report per failing data burst
   reg                  burst_err_reg;
@@ -373,8 +414,10 @@ module sk_dma_rd (
   assign desc_rsp_err   = desc_rsp_err_reg;
   assign act_req_ready  = grant_act;
   assign wt_req_ready   = grant_wt;
+  assign sd_req_ready   = grant_sd;
   assign act_drop       = act_drop_reg;
   assign wt_drop        = wt_drop_reg;
+  assign sd_drop        = sd_drop_reg;
   assign rd_err_valid   = rd_err_valid_reg;
   assign rd_err_resp    = rd_err_resp_reg;
   assign rd_err_addr    = rd_err_addr_reg;

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster, output, sequencer)
+# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster, output, sequencer, sparse decoder)
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -19,9 +19,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank xform cluster out seq
+.PHONY: all secded spad_bank xform cluster out seq sparse_dec
 
-all: secded spad_bank xform cluster out seq
+all: secded spad_bank xform cluster out seq sparse_dec
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -69,3 +69,9 @@ seq:
 	  dv/unit/seq/tb_seq.sv
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq/oak)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq/pine)
+
+sparse_dec:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -Mdir $(BUILD)/sparse_dec \
+	  -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec.f dv/model/sk_model.c dv/model/sk_model_dpi.c
+	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec/oak)
+	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/sparse_dec/pine)

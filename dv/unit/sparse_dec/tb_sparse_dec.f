@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/sk_fifo.v
+rtl/sk_dma_mul.v
+rtl/sk_sparse_dec_tab.v
+rtl/sk_sparse_dec_blk.v
+rtl/sk_sparse_dec.v
+dv/unit/sparse_dec/tb_sparse_dec.sv
