@@ -177,6 +177,26 @@ dv/unit/seq                            Sequencer with stub neighbours: every V f
                                        stub keeps the V fill timing (vf_near, two
                                        fills in flight, tagged reports), and no V
                                        read may meet the writes of a fill
+dv/unit/sparse_dec                     Sparse decoder against streams packed by the
+                                       model from random U: 40 random 3x3 layers (C
+                                       1 to 300, K 1 to 80, occupancy 10% to 90%,
+                                       balanced and random guest marks), every
+                                       k-group in turn by sd_first and then the
+                                       next, a random quarter reloaded by sd_again;
+                                       16 random 1x1 layers; each format error (a
+                                       GUEST bit without OCC, an array past 64
+                                       blocks, a stream past 2^40) and a 1x1
+                                       k-group past 64 blocks, each ending with
+                                       sd_err and no run left; a stream ending
+                                       exactly at 2^40, which loads; a flush at a
+                                       random cycle of six loads followed by a clean
+                                       load. Every bank word and list entry is
+                                       checked against the testbench's own list
+                                       built from U, written exactly once and never
+                                       past sd_len, with sd_len and every
+                                       (array, kb_local, guest) count. The memory
+                                       model answers runs in order with random
+                                       latency, beat gaps and run backpressure
 =====================================  ===============================================
 
 2.3 Top-level tests

@@ -887,3 +887,78 @@ first, then address and tag checks, then a staging double error, and drops a
 second fault found in the same cycle. The sequencer logs a report with the
 tile of the slot and acts on it. A report charges no pass other than the one
 listed, so a failure never holds back the commit of another pass.
+
+4.14 Sparse weight load (sk_seq, sk_sparse_dec and sk_dma)
+----------------------------------------------------------
+
+In the sparse build ``sk_sparse_dec`` loads the blocks of one k-group into the
+16 weight banks and block lists. The sequencer sends one ``sd_*`` command per
+k-group and the decoder answers it with one ``sd_done`` pulse. The streams of
+a command start at ``cfg_wt_addr`` when ``sd_first`` is set, where the streams
+of the previous command ended otherwise, and where the previous command's
+streams started when ``sd_again`` is set. ``sd_again`` reloads the same kbs
+after a weight-bank or list double error. ``flush`` (the sequencer's
+``dma_stop``) drops the load, and the decoder is idle and ready again two
+cycles later.
+
+The ports of the decoder are listed below. Widths are those of
+``rtl/sk_defs.vh``.
+
+==================  ======  ==================================================
+Port                Dir     Description
+==================  ======  ==================================================
+sd_valid, sd_ready  in/out  Load command, taken while the decoder is idle
+sd_first, sd_again  in      Stream start as described above
+sd_kb0, sd_nkb      in      First kb and kb count of the k-group
+sd_done             out     One-cycle pulse when the k-group is loaded or failed
+sd_err              out     Valid with ``sd_done``: a format error of the
+                            interface specification, section 5.4
+sd_rd_*             out/in  Run request: beat-aligned address and beat count
+sd_beat_*           in/out  Returned beats, in request order. A beat is sent
+                            only in a cycle in which ``sd_beat_ready`` is high
+wb_wr_*, bl_wr_*    out     Bank word and list entry writes, one address and
+                            one word shared by the enabled arrays
+sd_len              out     List entries per array, valid from ``sd_done`` to
+                            the next command
+cnt_rd_*            in/out  Entries per (array, kb_local, guest), returned in
+                            the cycle after ``cnt_rd_en``
+==================  ======  ==================================================
+
+A 3x3 load has two phases. The first reads the table of every kb of the
+k-group, one kb after the other, because the table of kb gives the start of
+kb + 1. It counts the blocks of every array, of every (array, kb_local, guest)
+and of every table beat, and it finds the three format errors. The second
+phase walks the chunks, and within a chunk the kbs. For each (chunk, kb) it
+reads the table beat again and then the chunk's blocks as one run, whose
+length is known from the first phase, so the runs of the second phase are
+requested back to back without waiting for data. A block run starts 4 x (CB
+mod 8) bytes into its first beat and takes 3 beats per block and one more
+when that offset is not zero. The beats are realigned, and each block is
+written as four bank words at 4 n to 4 n + 3 of its array, with its list
+entry in the cycle of word 0, where n is the array's entry count so far.
+Block n of an array therefore sits at list entry n, and the list is in
+chunk, kb, cb and position order.
+
+The bank and list ports carry one word per cycle, so a block takes 4 cycles
+while the bus delivers it in 3. A 3x3 load is bound by these writes: a
+64-channel k-group at 40% occupancy (406 blocks) loads in 1,690 cycles, 4.16
+cycles per block, from a memory that never stalls (``make test-unit``, seed oak of
+``dv/unit/sparse_dec``).
+
+A 1x1 load (``cfg_conv1``) reads, for each chunk and kb, the chunk's 64-byte
+dense blocks as one run of 2 beats per block. Every block is written to all
+16 banks and lists with the guest bit clear, its weights sign-extended to 12
+bits, so every list is the same. A 1x1 k-group with more than 64 blocks (C
+above 512) does not fit the lists and ends with ``sd_err``.
+
+A format error is found in the first phase, before any bank or list write.
+The decoder then requests nothing more, takes the beats of the table run in
+flight and ends with ``sd_done`` and ``sd_err``. A stream whose table would
+pass 2^40 is not read at all.
+
+The decoder's runs go through the weight slot of the DMA's read arbiter. The
+weight fill and the decoder alternate within the slot, and the slot alternates
+with activation bursts as before, so in the dense build, where the decoder
+never requests, the arbitration is unchanged. A run is split into bursts of up
+to 16 beats that never cross 4 KB. While ``dma_stop`` is high, and until the
+beats of abandoned runs have been dropped, ``sd_rd_ready`` is low.
