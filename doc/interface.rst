@@ -560,6 +560,7 @@ Source  Meaning                           Kind    Meaning
 24      Bus
 25      Accumulate address and tags
 26      Sequencer progress check
+27      Block list RAM (sparse build)
 ======  ================================  ======  ==============================
 
 Kind 7 reports a check on the registers that route data, or on the progress

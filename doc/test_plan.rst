@@ -105,6 +105,17 @@ dv/unit/spad_bank                      Read-after-write order of one RAM bank ag
                                        a reference memory and SECDED encoder: held
                                        write answered only for its own address,
                                        one-port and two-port halves
+dv/unit/spad_sparse                    Scratchpad of the sparse build against the
+                                       testbench's own memories and SECDED encoder:
+                                       home and guest V reads (the guest RAM of
+                                       array r holds the word of array r - 1),
+                                       weight bank codewords, block list entries,
+                                       per-array accumulator addresses beside drain
+                                       reads, reads right after a write; single
+                                       flips corrected and counted on corr_inc,
+                                       double flips reported with source, half and
+                                       address, and the report order when several
+                                       meet in one cycle
 dv/unit/xform                          V fill against a reference transform, padding
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and

@@ -831,8 +831,9 @@ A double error in a read word raises ``sp_err_valid`` with the RAM's source
 code, the half and an address, in the cycle its data is returned. The address
 holds the bank or array in bits 31:24, the codeword within the word in bits
 23:16 and the word address in bits 15:0. When several ports see a double error
-in one cycle, the order is activation, V, weight, accumulate port, drain port,
-staging write-out port and parameters, with the lowest bank or codeword first.
+in one cycle, the order is activation, V, weight, block list, accumulate port,
+drain port, staging write-out port and parameters, with the lowest bank or
+codeword first.
 Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
 ``corr_inc`` counts corrected codewords on every read port, 2 cycles after the
 data. A low activation bank enable returns the zero codeword, which decodes to
@@ -850,6 +851,81 @@ and one write port each. The read port of a half is taken by ``acc_rd_*`` when
 ``acc_rd_en`` names it and by ``dacc_rd_*`` otherwise. The staging halves have
 one port each. A half is taken by ``stg_wr_*``, then ``stg_ck_rd_*``, or by
 ``stg_rd_*``.
+
+In the sparse build (``SPARSE`` 1) the scratchpad holds the RAMs below in
+place of the dense V buffer and weight store. The dense weight store is kept
+with its enables held low and ``wt_rd_data`` at zero, so that synthesis removes
+it while both builds share one hierarchy. In the dense build the sparse ports
+are ignored and their outputs are zero.
+
+===================  ========================  ======================  ===========
+RAM                  Organization              Word (data + check)     Ports
+===================  ========================  ======================  ===========
+V, home and guest    16 arrays x 2 halves x    96 + 8                  1RW per half
+                     32 words each
+Weight bank          16 arrays x 256 words     2 rows, 2 x (96 + 8)    1RW
+Block list           16 arrays x 64 entries    12 + 6                  1RW
+Accumulator          as in the dense build     as in the dense build   1R1W per half
+===================  ========================  ======================  ===========
+
+The V fill writes through ``vb_wr_*`` as in the dense build, at address
+``cb_local x 8 + slot`` with the slot below 4. The home RAM of array r takes
+the word of array r and its guest RAM the word of array r - 1 (modulo 16), both
+at ``{cb_local, slot}``. The port added for the sparse build is listed below.
+
+==================  ====  ========================  ==========================================
+Port                Dir   Width                     Use
+==================  ====  ========================  ==========================================
+``svb_rd_en``       in    SK_NARR                   V read per array, half ``vb_rd_half``
+``svb_rd_guest``    in    SK_NARR                   Read the guest RAM instead of the home RAM
+``svb_rd_addr``     in    SK_NARR x SK_SVB_AW       ``{cb_local, slot}`` per array
+``wb_wr_en``        in    SK_NARR                   Weight bank write per array
+``wb_wr_addr``      in    SK_WB_AW                  Word address, shared
+``wb_wr_data``      in    SK_WB_DW                  Row q in bits 95:0, row q + 4 in 191:96
+``wb_rd_en``        in    SK_NARR                   Weight bank read per array
+``wb_rd_addr``      in    SK_NARR x SK_WB_AW        Word address per array
+``wb_rd_data``      out   SK_NARR x SK_WB_CW        Codewords, row q in 103:0, row q + 4 in
+                                                    207:104
+``bl_wr_en``        in    SK_NARR                   Block list write per array
+``bl_wr_addr``      in    SK_BL_AW                  Entry index, shared
+``bl_wr_data``      in    SK_BL_DW                  Entry
+``bl_rd_en``        in    SK_NARR                   Block list read per array
+``bl_rd_addr``      in    SK_NARR x SK_BL_AW        Entry index per array
+``bl_rd_data``      out   SK_NARR x SK_BL_DW        Corrected entry
+``sacc_rd_en``      in    SK_NARR                   Accumulate read per array, half
+                                                    ``acc_rd_half``
+``sacc_rd_addr``    in    SK_NARR x SK_ACCB_AW      Accumulate read address per array
+``sacc_wr_en``      in    SK_NARR                   Accumulate write per array, half
+                                                    ``acc_wr_half``
+``sacc_wr_addr``    in    SK_NARR x SK_ACCB_AW      Accumulate write address per array
+==================  ====  ========================  ==========================================
+
+V data returns on ``vb_rd_data`` and accumulator data on ``acc_rd_data``.
+``vb_rd_en``, ``vb_rd_addr``, ``acc_rd_en``, ``acc_rd_addr``, ``acc_wr_en`` and
+``acc_wr_addr`` are ignored in the sparse build. The latencies, the held write
+of a single-port RAM and the rule that one half serves one stage at a time are
+as above. A weight bank or block list has a single half, so a write and a read
+of one array must never be presented in the same cycle, because the held write
+would be lost. The sequencer meets this by loading a k-group only while no pass
+of it reads the banks.
+
+A double error on the new RAMs is reported as follows. In the order given
+above, the weight banks take the place of the weight RAM and the block lists
+follow it.
+
+============  ======  ==============  ===================  ==================
+RAM           Source  Bits 31:24      Bits 23:16           Bits 15:0
+============  ======  ==============  ===================  ==================
+V             17      Array           0                    ``{guest, cb_local,
+                                                           slot}``
+Weight bank   18      Array           Row codeword (0, 1)  Word address
+Block list    27      Array           0                    Entry index
+============  ======  ==============  ===================  ==================
+
+The V double error carries the half, and the weight bank and block list report
+half 0. Corrections on the new ports are counted on ``corr_inc`` with the
+others. The count keeps its 5 bits and saturates at 31 in one cycle, as in
+the dense build.
 
 4.13 Fault reports
 ------------------

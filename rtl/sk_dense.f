@@ -38,6 +38,7 @@ rtl/sk_seq_zwalk.v
 rtl/sk_spad.v
 rtl/sk_spad_bank.v
 rtl/sk_spad_port.v
+rtl/sk_spad_sparse.v
 rtl/sk_xform.v
 rtl/sk_xform_in.v
 rtl/sk_xform_wt.v

@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_spad.v : scratchpad RAMs with SECDED and error reports
 // ---------------------------------------------------------------------------
-module sk_spad (
+module sk_spad #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     act_wr_en,
@@ -20,6 +22,9 @@ module sk_spad (
     vb_rd_half,
     vb_rd_addr,
     vb_rd_data,
+    svb_rd_en,
+    svb_rd_guest,
+    svb_rd_addr,
     wt_wr_en,
     wt_wr_half,
     wt_wr_row,
@@ -28,6 +33,18 @@ module sk_spad (
     wt_rd_half,
     wt_rd_row,
     wt_rd_data,
+    wb_wr_en,
+    wb_wr_addr,
+    wb_wr_data,
+    wb_rd_en,
+    wb_rd_addr,
+    wb_rd_data,
+    bl_wr_en,
+    bl_wr_addr,
+    bl_wr_data,
+    bl_rd_en,
+    bl_rd_addr,
+    bl_rd_data,
     par_wr_en,
     par_wr_half,
     par_wr_addr,
@@ -44,6 +61,10 @@ module sk_spad (
     acc_wr_half,
     acc_wr_addr,
     acc_wr_data,
+    sacc_rd_en,
+    sacc_rd_addr,
+    sacc_wr_en,
+    sacc_wr_addr,
     dacc_rd_en,
     dacc_rd_half,
     dacc_rd_addr,
@@ -93,6 +114,9 @@ module sk_spad (
   input wire vb_rd_half;
   input wire [SK_VB_AW-1:0] vb_rd_addr;
   output wire [SK_NARR*SK_VB_DW-1:0] vb_rd_data;
+  input wire [SK_NARR-1:0] svb_rd_en;
+  input wire [SK_NARR-1:0] svb_rd_guest;
+  input wire [SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
 
   // Weight store
   input wire wt_wr_en;
@@ -103,6 +127,20 @@ module sk_spad (
   input wire wt_rd_half;
   input wire [SK_WT_AW-1:0] wt_rd_row;
   output wire [SK_WT_CW-1:0] wt_rd_data;
+
+  // Sparse weight banks and block lists
+  input wire [SK_NARR-1:0] wb_wr_en;
+  input wire [SK_WB_AW-1:0] wb_wr_addr;
+  input wire [SK_WB_DW-1:0] wb_wr_data;
+  input wire [SK_NARR-1:0] wb_rd_en;
+  input wire [SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
+  output wire [SK_NARR*SK_WB_CW-1:0] wb_rd_data;
+  input wire [SK_NARR-1:0] bl_wr_en;
+  input wire [SK_BL_AW-1:0] bl_wr_addr;
+  input wire [SK_BL_DW-1:0] bl_wr_data;
+  input wire [SK_NARR-1:0] bl_rd_en;
+  input wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
+  output wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
 
   // Parameters
   input wire par_wr_en;
@@ -123,6 +161,10 @@ module sk_spad (
   input wire acc_wr_half;
   input wire [SK_ACCB_AW-1:0] acc_wr_addr;
   input wire [SK_NARR*SK_ACCB_DW-1:0] acc_wr_data;
+  input wire [SK_NARR-1:0] sacc_rd_en;
+  input wire [SK_NARR*SK_ACCB_AW-1:0] sacc_rd_addr;
+  input wire [SK_NARR-1:0] sacc_wr_en;
+  input wire [SK_NARR*SK_ACCB_AW-1:0] sacc_wr_addr;
   input wire dacc_rd_en;
   input wire dacc_rd_half;
   input wire [SK_ACCB_AW-1:0] dacc_rd_addr;
@@ -197,7 +239,8 @@ module sk_spad (
   localparam integer STG_CW = STG_LANES * (STG_LANE_DW + check_bits(STG_LANE_DW));
 
   localparam integer ACT_DEPTH = 1 << SK_ACT_AW;
-  localparam integer VB_DEPTH = 1 << SK_VB_AW;
+  localparam integer VB_BANK_AW = (SPARSE != 0) ? SK_SVB_AW : SK_VB_AW;
+  localparam integer VB_BANK_DEPTH = 1 << VB_BANK_AW;
   localparam integer WT_DEPTH = 1 << SK_WT_AW;
   localparam integer PAR_DEPTH = 1 << SK_PAR_AW;
   localparam integer ACCB_DEPTH = 1 << SK_ACCB_AW;
@@ -210,10 +253,14 @@ module sk_spad (
   // {check, data}.
   //   g_act[b].u_bank.g_one_port.g_half[h].u_ram.mem   1 x 72 bits
   //   g_vb[b].u_bank.g_one_port.g_half[h].u_ram.mem    1 x 104 bits
+  //   g_vb[b].g_sparse.u_guest.g_one_port.g_half[h].u_ram.mem
+  //                                                    1 x 104 bits, sparse
   //   u_wt.g_one_port.g_half[h].u_ram.mem              9 x 72 bits
   //   u_par.g_one_port.g_half[h].u_ram.mem             8 x 78 bits
   //   g_acc[b].u_bank.g_two_port.g_half[h].u_ram.mem   9 x 39 + 14 bits
   //   u_stg.g_one_port.g_half[h].u_ram.mem             4 x 72 bits
+  //   g_sparse.u_sparse.g_array[b].u_wb and u_bl       in sk_spad_sparse
+  // In the sparse build g_vb[b].u_bank is the home RAM of 32 words.
 
   // =========================================================================
   // Activation banks
@@ -280,6 +327,9 @@ module sk_spad (
   // =========================================================================
   // V buffer
   // =========================================================================
+  // The sparse build gives each array a home RAM (u_bank) and a guest RAM
+  // per half, both addressed {cb_local, slot}. The guest RAM of array b
+  // holds the V of position b - 1, written in the same cycle as its home.
   wire [SK_NARR-1:0] vb_dec_dbe;
   wire [SK_NARR-1:0] vb_dec_half;
   wire [SK_NARR*SK_VB_AW-1:0] vb_dec_addr;
@@ -287,8 +337,63 @@ module sk_spad (
 
   generate
     for (b = 0; b < SK_NARR; b = b + 1) begin : g_vb
-      wire [2*VB_CW-1:0] code;
-      wire               port_dbe_unused;
+      wire [   2*VB_CW-1:0] code;
+      wire [   2*VB_CW-1:0] home_code;
+      wire [VB_BANK_AW-1:0] wr_addr;
+      wire [           1:0] home_rd_en;
+      wire                  port_rd_en;
+      wire [VB_BANK_AW-1:0] port_rd_addr;
+      wire [VB_BANK_AW-1:0] port_dec_addr;
+      wire                  port_dbe_unused;
+
+      if (SPARSE != 0) begin : g_sparse
+        localparam integer GUEST = (b + SK_NARR - 1) % SK_NARR;
+
+        wire [2*VB_CW-1:0] guest_code;
+        wire [        1:0] half_rd = {vb_rd_half, ~vb_rd_half};
+        wire               wr_slot_high_unused = vb_wr_addr[2];
+        reg                guest_d1_reg;
+
+        assign wr_addr      = {vb_wr_addr[SK_VB_AW-1:3], vb_wr_addr[1:0]};
+        assign home_rd_en   = {2{svb_rd_en[b] & ~svb_rd_guest[b]}} & half_rd;
+        assign port_rd_en   = svb_rd_en[b];
+        assign port_rd_addr = svb_rd_addr[b*SK_SVB_AW+:SK_SVB_AW];
+
+        sk_spad_bank #(
+            .LANES   (1),
+            .LANE_DW (SK_VB_DW),
+            .TAIL_DW (0),
+            .DW      (SK_VB_DW),
+            .CW      (VB_CW),
+            .AW      (VB_BANK_AW),
+            .DEPTH   (VB_BANK_DEPTH),
+            .TWO_PORT(0)
+        ) u_guest (
+            .clk    (clk),
+            .rst    (rst),
+            .wr_en  (vb_wr_en),
+            .wr_half(vb_wr_half),
+            .wr_addr(wr_addr),
+            .wr_data(vb_wr_data[GUEST*SK_VB_DW+:SK_VB_DW]),
+            .rd_en  ({2{svb_rd_en[b] & svb_rd_guest[b]}} & half_rd),
+            .rd_addr({2{port_rd_addr}}),
+            .rd_code(guest_code)
+        );
+
+        always @(posedge clk) begin
+          if (svb_rd_en[b]) guest_d1_reg <= svb_rd_guest[b];
+        end
+
+        assign code = guest_d1_reg ? guest_code : home_code;
+        assign vb_dec_addr[b*SK_VB_AW+:SK_VB_AW] = {guest_d1_reg, port_dec_addr};
+      end else begin : g_dense
+        assign wr_addr                           = vb_wr_addr;
+        assign home_rd_en                        = {vb_rd_en & vb_rd_half, vb_rd_en & ~vb_rd_half};
+        assign port_rd_en                        = vb_rd_en;
+        assign port_rd_addr                      = vb_rd_addr;
+        assign code                              = home_code;
+        assign vb_dec_addr[b*SK_VB_AW+:SK_VB_AW] = port_dec_addr;
+      end
 
       sk_spad_bank #(
           .LANES   (1),
@@ -296,19 +401,19 @@ module sk_spad (
           .TAIL_DW (0),
           .DW      (SK_VB_DW),
           .CW      (VB_CW),
-          .AW      (SK_VB_AW),
-          .DEPTH   (VB_DEPTH),
+          .AW      (VB_BANK_AW),
+          .DEPTH   (VB_BANK_DEPTH),
           .TWO_PORT(0)
       ) u_bank (
           .clk    (clk),
           .rst    (rst),
           .wr_en  (vb_wr_en),
           .wr_half(vb_wr_half),
-          .wr_addr(vb_wr_addr),
+          .wr_addr(wr_addr),
           .wr_data(vb_wr_data[b*SK_VB_DW+:SK_VB_DW]),
-          .rd_en  ({vb_rd_en & vb_rd_half, vb_rd_en & ~vb_rd_half}),
-          .rd_addr({2{vb_rd_addr}}),
-          .rd_code(code)
+          .rd_en  (home_rd_en),
+          .rd_addr({2{port_rd_addr}}),
+          .rd_code(home_code)
       );
 
       sk_spad_port #(
@@ -318,18 +423,18 @@ module sk_spad (
           .DW       (SK_VB_DW),
           .CW       (VB_CW),
           .NCODE    (1),
-          .AW       (SK_VB_AW),
+          .AW       (VB_BANK_AW),
           .ZERO_IDLE(0)
       ) u_port (
           .clk     (clk),
           .rst     (rst),
-          .req_en  (vb_rd_en),
+          .req_en  (port_rd_en),
           .req_half(vb_rd_half),
-          .req_addr(vb_rd_addr),
+          .req_addr(port_rd_addr),
           .code    (code),
           .dec_dbe (vb_dec_dbe[b]),
           .dec_half(vb_dec_half[b]),
-          .dec_addr(vb_dec_addr[b*SK_VB_AW+:SK_VB_AW]),
+          .dec_addr(port_dec_addr),
           .data    (vb_rd_data[b*SK_VB_DW+:SK_VB_DW]),
           .sbe     (vb_sbe[b]),
           .dbe     (port_dbe_unused)
@@ -340,6 +445,14 @@ module sk_spad (
   // =========================================================================
   // Weight store
   // =========================================================================
+  // The sparse build has no dense weight store. Its enables are held low and
+  // its data reads zero, so that synthesis removes it, and the instance stays
+  // to keep one hierarchy for both builds.
+  localparam [0:0] DENSE_WT = (SPARSE == 0);
+
+  wire wt_wr_on = wt_wr_en & DENSE_WT;
+  wire wt_rd_on = wt_rd_en & DENSE_WT;
+  wire [SK_WT_CW-1:0] wt_port_data;
   wire [2*WT_CW-1:0] wt_code;
   wire [WT_LANES-1:0] wt_dec_dbe;
   wire wt_dec_half;
@@ -359,11 +472,11 @@ module sk_spad (
   ) u_wt (
       .clk    (clk),
       .rst    (rst),
-      .wr_en  (wt_wr_en),
+      .wr_en  (wt_wr_on),
       .wr_half(wt_wr_half),
       .wr_addr(wt_wr_row),
       .wr_data(wt_wr_data),
-      .rd_en  ({wt_rd_en & wt_rd_half, wt_rd_en & ~wt_rd_half}),
+      .rd_en  ({wt_rd_on & wt_rd_half, wt_rd_on & ~wt_rd_half}),
       .rd_addr({2{wt_rd_row}}),
       .rd_code(wt_code)
   );
@@ -382,17 +495,74 @@ module sk_spad (
   ) u_wt_port (
       .clk     (clk),
       .rst     (rst),
-      .req_en  (wt_rd_en),
+      .req_en  (wt_rd_on),
       .req_half(wt_rd_half),
       .req_addr(wt_rd_row),
       .code    (wt_code),
       .dec_dbe (wt_dec_dbe),
       .dec_half(wt_dec_half),
       .dec_addr(wt_dec_addr),
-      .data    (wt_rd_data),
+      .data    (wt_port_data),
       .sbe     (wt_sbe),
       .dbe     (wt_dbe_unused)
   );
+
+  assign wt_rd_data = DENSE_WT ? wt_port_data : {SK_WT_CW{1'b0}};
+
+  // =========================================================================
+  // Sparse weight banks and block lists
+  // =========================================================================
+  wire [SK_NARR*2-1:0] wb_dec_dbe;
+  wire [SK_NARR*SK_WB_AW-1:0] wb_dec_addr;
+  wire [SK_NARR*2-1:0] wb_sbe;
+  wire [SK_NARR-1:0] bl_dec_dbe;
+  wire [SK_NARR*SK_BL_AW-1:0] bl_dec_addr;
+  wire [SK_NARR-1:0] bl_sbe;
+
+  generate
+    if (SPARSE != 0) begin : g_sparse
+      sk_spad_sparse u_sparse (
+          .clk        (clk),
+          .rst        (rst),
+          .wb_wr_en   (wb_wr_en),
+          .wb_wr_addr (wb_wr_addr),
+          .wb_wr_data (wb_wr_data),
+          .wb_rd_en   (wb_rd_en),
+          .wb_rd_addr (wb_rd_addr),
+          .wb_rd_data (wb_rd_data),
+          .bl_wr_en   (bl_wr_en),
+          .bl_wr_addr (bl_wr_addr),
+          .bl_wr_data (bl_wr_data),
+          .bl_rd_en   (bl_rd_en),
+          .bl_rd_addr (bl_rd_addr),
+          .bl_rd_data (bl_rd_data),
+          .wb_dec_dbe (wb_dec_dbe),
+          .wb_dec_addr(wb_dec_addr),
+          .wb_sbe     (wb_sbe),
+          .bl_dec_dbe (bl_dec_dbe),
+          .bl_dec_addr(bl_dec_addr),
+          .bl_sbe     (bl_sbe)
+      );
+
+      // Dense-only ports of the V buffer and the accumulator
+      wire dense_unused = &{1'b0, vb_rd_en, vb_rd_addr, acc_rd_en, acc_rd_addr, acc_wr_en,
+                            acc_wr_addr};
+    end else begin : g_dense
+      assign wb_rd_data  = {SK_NARR * SK_WB_CW{1'b0}};
+      assign bl_rd_data  = {SK_NARR * SK_BL_DW{1'b0}};
+      assign wb_dec_dbe  = {SK_NARR * 2{1'b0}};
+      assign wb_dec_addr = {SK_NARR * SK_WB_AW{1'b0}};
+      assign wb_sbe      = {SK_NARR * 2{1'b0}};
+      assign bl_dec_dbe  = {SK_NARR{1'b0}};
+      assign bl_dec_addr = {SK_NARR * SK_BL_AW{1'b0}};
+      assign bl_sbe      = {SK_NARR{1'b0}};
+
+      // Sparse-only ports
+      wire sparse_unused = &{1'b0, svb_rd_en, svb_rd_guest, svb_rd_addr, wb_wr_en, wb_wr_addr,
+                             wb_wr_data, wb_rd_en, wb_rd_addr, bl_wr_en, bl_wr_addr, bl_wr_data,
+                             bl_rd_en, bl_rd_addr, sacc_rd_en, sacc_rd_addr, sacc_wr_en, sacc_wr_addr};
+    end
+  endgenerate
 
   // =========================================================================
   // Parameters
@@ -453,14 +623,8 @@ module sk_spad (
   // Accumulator
   // =========================================================================
   // The accumulate port takes a half when it names it; the drain port gets
-  // the half otherwise.
-  wire [1:0] acc_take = {acc_rd_en & acc_rd_half, acc_rd_en & ~acc_rd_half};
-  wire [1:0] dacc_take = {dacc_rd_en & dacc_rd_half, dacc_rd_en & ~dacc_rd_half} & ~acc_take;
-  wire [1:0] acc_half_rd = acc_take | dacc_take;
-  wire [2*SK_ACCB_AW-1:0] acc_half_addr = {
-    acc_take[1] ? acc_rd_addr : dacc_rd_addr, acc_take[0] ? acc_rd_addr : dacc_rd_addr
-  };
-
+  // the half otherwise. In the sparse build every array has its own
+  // accumulate addresses, and the halves stay shared.
   wire [SK_NARR*ACC_CODES-1:0] acc_dec_dbe;
   wire [SK_NARR-1:0] acc_dec_half;
   wire [SK_NARR*SK_ACCB_AW-1:0] acc_dec_addr;
@@ -472,9 +636,31 @@ module sk_spad (
 
   generate
     for (b = 0; b < SK_NARR; b = b + 1) begin : g_acc
-      wire [2*ACC_CW-1:0] code;
-      wire                acc_dbe_unused;
-      wire                dacc_dbe_unused;
+      wire [  2*ACC_CW-1:0] code;
+      wire                  acc_dbe_unused;
+      wire                  dacc_dbe_unused;
+      wire                  rd_en;
+      wire [SK_ACCB_AW-1:0] rd_addr;
+      wire                  wr_en;
+      wire [SK_ACCB_AW-1:0] wr_addr;
+
+      if (SPARSE != 0) begin : g_own_addr
+        assign rd_en   = sacc_rd_en[b];
+        assign rd_addr = sacc_rd_addr[b*SK_ACCB_AW+:SK_ACCB_AW];
+        assign wr_en   = sacc_wr_en[b];
+        assign wr_addr = sacc_wr_addr[b*SK_ACCB_AW+:SK_ACCB_AW];
+      end else begin : g_shared_addr
+        assign rd_en   = acc_rd_en;
+        assign rd_addr = acc_rd_addr;
+        assign wr_en   = acc_wr_en;
+        assign wr_addr = acc_wr_addr;
+      end
+
+      wire [1:0] take = {rd_en & acc_rd_half, rd_en & ~acc_rd_half};
+      wire [1:0] drain_take = {dacc_rd_en & dacc_rd_half, dacc_rd_en & ~dacc_rd_half} & ~take;
+      wire [2*SK_ACCB_AW-1:0] half_addr = {
+        take[1] ? rd_addr : dacc_rd_addr, take[0] ? rd_addr : dacc_rd_addr
+      };
 
       sk_spad_bank #(
           .LANES   (SK_NLANE),
@@ -488,12 +674,12 @@ module sk_spad (
       ) u_bank (
           .clk    (clk),
           .rst    (rst),
-          .wr_en  (acc_wr_en),
+          .wr_en  (wr_en),
           .wr_half(acc_wr_half),
-          .wr_addr(acc_wr_addr),
+          .wr_addr(wr_addr),
           .wr_data(acc_wr_data[b*SK_ACCB_DW+:SK_ACCB_DW]),
-          .rd_en  (acc_half_rd),
-          .rd_addr(acc_half_addr),
+          .rd_en  (take | drain_take),
+          .rd_addr(half_addr),
           .rd_code(code)
       );
 
@@ -509,9 +695,9 @@ module sk_spad (
       ) u_acc_port (
           .clk     (clk),
           .rst     (rst),
-          .req_en  (acc_rd_en),
+          .req_en  (rd_en),
           .req_half(acc_rd_half),
-          .req_addr(acc_rd_addr),
+          .req_addr(rd_addr),
           .code    (code),
           .dec_dbe (acc_dec_dbe[b*ACC_CODES+:ACC_CODES]),
           .dec_half(acc_dec_half[b]),
@@ -646,10 +832,10 @@ module sk_spad (
   // =========================================================================
   // Double error report
   // =========================================================================
-  // Sources in priority order: activation, V, weight, accumulate port, drain
-  // port, staging write-out port, parameters. The address word holds the
-  // bank or array in bits 31:24, the codeword in bits 23:16 and the word
-  // address below.
+  // Sources in priority order: activation, V, weight, block list, accumulate
+  // port, drain port, staging write-out port, parameters. The address word
+  // holds the bank or array in bits 31:24, the codeword in bits 23:16 and the
+  // word address below. A sparse V address is {guest, cb_local, slot}.
   reg [3:0] act_first;
   reg [3:0] vb_first;
   reg [3:0] wt_first;
@@ -661,6 +847,9 @@ module sk_spad (
   reg [SK_NARR*4-1:0] dacc_lane;
   reg [3:0] acc_first;
   reg [3:0] dacc_first;
+  reg [SK_NARR-1:0] wb_any;
+  reg [3:0] wb_first;
+  reg [3:0] bl_first;
 
   always @* begin : p_first_dbe
     integer array;
@@ -679,6 +868,11 @@ module sk_spad (
     end
     acc_first  = first_set(acc_any);
     dacc_first = first_set(dacc_any);
+    for (array = 0; array < SK_NARR; array = array + 1) begin
+      wb_any[array] = |wb_dec_dbe[array*2+:2];
+    end
+    wb_first = first_set(wb_any);
+    bl_first = first_set(bl_dec_dbe);
   end
 
   reg                err_valid_next;
@@ -713,6 +907,18 @@ module sk_spad (
       err_bank_next = 8'd0;
       err_code_next = {4'd0, wt_first};
       err_word_next = {{(16 - SK_WT_AW) {1'b0}}, wt_dec_addr};
+    end else if (|wb_any) begin
+      err_src_next  = SK_SRC_WT_RAM;
+      err_half_next = 1'b0;
+      err_bank_next = {4'd0, wb_first};
+      err_code_next = {7'd0, ~wb_dec_dbe[wb_first*2]};
+      err_word_next = {{(16 - SK_WB_AW) {1'b0}}, wb_dec_addr[wb_first*SK_WB_AW+:SK_WB_AW]};
+    end else if (|bl_dec_dbe) begin
+      err_src_next  = SK_SRC_LIST_RAM;
+      err_half_next = 1'b0;
+      err_bank_next = {4'd0, bl_first};
+      err_code_next = 8'd0;
+      err_word_next = {{(16 - SK_BL_AW) {1'b0}}, bl_dec_addr[bl_first*SK_BL_AW+:SK_BL_AW]};
     end else if (|acc_any) begin
       err_src_next  = SK_SRC_ACC_RAM;
       err_half_next = acc_dec_half[acc_first];
@@ -764,27 +970,31 @@ module sk_spad (
   // =========================================================================
   // Correction count
   // =========================================================================
-  // Counted over two stages, one cycle after the corrected data
+  // Counted over two stages, one cycle after the corrected data. The count of
+  // an array holds its accumulator codewords on both ports and, in the
+  // sparse build, its weight bank and block list codewords.
   localparam integer MISC_FLAGS = 2 * SK_NARR + WT_LANES + PAR_LANES + 2 * STG_LANES;
 
   wire [MISC_FLAGS-1:0] misc_sbe = {ck_sbe, stg_sbe, par_sbe, wt_sbe, vb_sbe, act_sbe};
 
-  reg [SK_NARR*5-1:0] acc_count_next;
+  reg [SK_NARR*5-1:0] array_count_next;
   reg [6:0] misc_count_next;
-  reg [SK_NARR*5-1:0] acc_count_reg;
+  reg [SK_NARR*5-1:0] array_count_reg;
   reg [6:0] misc_count_reg;
 
   always @* begin : p_count
     integer array;
     integer code;
     integer flag;
-    acc_count_next  = {SK_NARR * 5{1'b0}};
-    misc_count_next = 7'd0;
+    array_count_next = {SK_NARR * 5{1'b0}};
+    misc_count_next  = 7'd0;
     for (array = 0; array < SK_NARR; array = array + 1) begin
       for (code = 0; code < ACC_CODES; code = code + 1) begin
-        acc_count_next[array*5+:5] = acc_count_next[array*5+:5] +
+        array_count_next[array*5+:5] = array_count_next[array*5+:5] +
             {4'd0, acc_sbe[array*ACC_CODES+code]} + {4'd0, dacc_sbe[array*ACC_CODES+code]};
       end
+      array_count_next[array*5+:5] = array_count_next[array*5+:5] +
+          {4'd0, wb_sbe[array*2]} + {4'd0, wb_sbe[array*2+1]} + {4'd0, bl_sbe[array]};
     end
     for (flag = 0; flag < MISC_FLAGS; flag = flag + 1) begin
       misc_count_next = misc_count_next + {6'd0, misc_sbe[flag]};
@@ -797,7 +1007,7 @@ module sk_spad (
     integer array;
     corr_total = {3'd0, misc_count_reg};
     for (array = 0; array < SK_NARR; array = array + 1) begin
-      corr_total = corr_total + {5'd0, acc_count_reg[array*5+:5]};
+      corr_total = corr_total + {5'd0, array_count_reg[array*5+:5]};
     end
   end
 
@@ -805,13 +1015,13 @@ module sk_spad (
 
   always @(posedge clk) begin
     if (rst) begin
-      acc_count_reg  <= {SK_NARR * 5{1'b0}};
-      misc_count_reg <= 7'd0;
-      corr_inc_reg   <= 5'd0;
+      array_count_reg <= {SK_NARR * 5{1'b0}};
+      misc_count_reg  <= 7'd0;
+      corr_inc_reg    <= 5'd0;
     end else begin
-      acc_count_reg  <= acc_count_next;
-      misc_count_reg <= misc_count_next;
-      corr_inc_reg   <= (corr_total > 10'd31) ? 5'd31 : corr_total[4:0];
+      array_count_reg <= array_count_next;
+      misc_count_reg  <= misc_count_next;
+      corr_inc_reg    <= (corr_total > 10'd31) ? 5'd31 : corr_total[4:0];
     end
   end
 

@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// sk_spad_bank.v : two RAM halves with SECDED write encode
+// sk_spad_bank.v : RAM halves with SECDED write encode
 // ---------------------------------------------------------------------------
 module sk_spad_bank #(
     // A word is LANES codewords of LANE_DW bits and, where TAIL_DW is not
@@ -11,17 +11,19 @@ module sk_spad_bank #(
     parameter integer CW = 72,
     parameter integer AW = 10,
     parameter integer DEPTH = 1024,
-    parameter integer TWO_PORT = 0
+    parameter integer TWO_PORT = 0,
+    // One for a single-buffered RAM, which is written and read as half 0
+    parameter integer HALVES = 2
 ) (
-    input  wire            clk,
-    input  wire            rst,
-    input  wire            wr_en,
-    input  wire            wr_half,
-    input  wire [  AW-1:0] wr_addr,
-    input  wire [  DW-1:0] wr_data,
-    input  wire [     1:0] rd_en,
-    input  wire [2*AW-1:0] rd_addr,
-    output wire [2*CW-1:0] rd_code
+    input  wire                 clk,
+    input  wire                 rst,
+    input  wire                 wr_en,
+    input  wire                 wr_half,
+    input  wire [       AW-1:0] wr_addr,
+    input  wire [       DW-1:0] wr_data,
+    input  wire [   HALVES-1:0] rd_en,
+    input  wire [HALVES*AW-1:0] rd_addr,
+    output wire [HALVES*CW-1:0] rd_code
 );
 
   function integer check_bits;
@@ -96,7 +98,7 @@ module sk_spad_bank #(
         end
       end
 
-      for (h = 0; h < 2; h = h + 1) begin : g_half
+      for (h = 0; h < HALVES; h = h + 1) begin : g_half
         localparam [0:0] HALF = h;
 
         sk_ram_1r1w #(
@@ -114,7 +116,7 @@ module sk_spad_bank #(
         );
       end
     end else begin : g_one_port
-      for (h = 0; h < 2; h = h + 1) begin : g_half
+      for (h = 0; h < HALVES; h = h + 1) begin : g_half
         localparam [0:0] HALF = h;
 
         wire          rd = rd_en[h];

@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches (SECDED, RAM bank, transform, cluster, output, sequencer)
+# Makefile : unit testbenches (SECDED, scratchpad, transform, cluster, output, sequencer)
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -19,9 +19,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank xform cluster out seq
+.PHONY: all secded spad_bank spad_sparse xform cluster out seq
 
-all: secded spad_bank xform cluster out seq
+all: secded spad_bank spad_sparse xform cluster out seq
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -40,6 +40,12 @@ spad_bank:
 	  dv/unit/spad_bank/tb_spad_bank_case.sv dv/unit/spad_bank/tb_spad_bank.sv
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_bank/oak)
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_bank/pine)
+
+spad_sparse:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_sparse -Mdir $(BUILD)/spad_sparse \
+	  -f dv/unit/spad_sparse/tb_spad_sparse.f
+	$(call run_unit,$(BUILD)/spad_sparse/Vtb_spad_sparse +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_sparse/oak)
+	$(call run_unit,$(BUILD)/spad_sparse/Vtb_spad_sparse +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_sparse/pine)
 
 xform:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_xform -Mdir $(BUILD)/xform \

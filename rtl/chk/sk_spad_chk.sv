@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_spad_chk.sv : scratchpad request and report assertions
 // ---------------------------------------------------------------------------
-module sk_spad_chk (
+module sk_spad_chk #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     act_wr_en,
@@ -14,16 +16,23 @@ module sk_spad_chk (
     vb_rd_en,
     vb_rd_half,
     vb_rd_addr,
+    svb_rd_en,
+    svb_rd_addr,
     wt_wr_en,
     wt_wr_half,
     wt_rd_en,
     wt_rd_half,
+    wb_wr_en,
+    wb_rd_en,
+    bl_wr_en,
+    bl_rd_en,
     par_wr_en,
     par_wr_half,
     par_rd_en,
     par_rd_half,
     acc_rd_en,
     acc_rd_half,
+    sacc_rd_en,
     dacc_rd_en,
     dacc_rd_half,
     stg_wr_en,
@@ -55,16 +64,23 @@ module sk_spad_chk (
   input logic vb_rd_en;
   input logic vb_rd_half;
   input logic [SK_VB_AW-1:0] vb_rd_addr;
+  input logic [SK_NARR-1:0] svb_rd_en;
+  input logic [SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
   input logic wt_wr_en;
   input logic wt_wr_half;
   input logic wt_rd_en;
   input logic wt_rd_half;
+  input logic [SK_NARR-1:0] wb_wr_en;
+  input logic [SK_NARR-1:0] wb_rd_en;
+  input logic [SK_NARR-1:0] bl_wr_en;
+  input logic [SK_NARR-1:0] bl_rd_en;
   input logic par_wr_en;
   input logic par_wr_half;
   input logic par_rd_en;
   input logic par_rd_half;
   input logic acc_rd_en;
   input logic acc_rd_half;
+  input logic [SK_NARR-1:0] sacc_rd_en;
   input logic dacc_rd_en;
   input logic dacc_rd_half;
   input logic stg_wr_en;
@@ -116,6 +132,65 @@ module sk_spad_chk (
   assert property (@(posedge clk) disable iff (rst)
     vb_rd_en |-> vb_written[vb_rd_half][vb_rd_addr]);
 
+  // =========================================================================
+  // Sparse build
+  // =========================================================================
+  generate
+    if (SPARSE != 0) begin : g_sparse
+      genvar array;
+
+      // The sparse V RAMs take the same fill rule, with the write address
+      // folded to {cb_local, slot} and a read per array.
+      logic [(1<<SK_SVB_AW)-1:0] svb_written[2];
+      logic [1:0] svb_read_since;
+      logic [SK_SVB_AW-1:0] svb_wr_word;
+
+      assign svb_wr_word = {vb_wr_addr[SK_VB_AW-1:3], vb_wr_addr[1:0]};
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          svb_written[0] <= '0;
+          svb_written[1] <= '0;
+          svb_read_since <= 2'b11;
+        end else begin
+          if (vb_wr_en) begin
+            if (svb_read_since[vb_wr_half]) svb_written[vb_wr_half] <= '0;
+            svb_written[vb_wr_half][svb_wr_word] <= 1'b1;
+            svb_read_since[vb_wr_half] <= 1'b0;
+          end
+          if (|svb_rd_en) svb_read_since[vb_rd_half] <= 1'b1;
+        end
+      end
+
+      a_svb_half :
+      assert property (@(posedge clk) disable iff (rst)
+        vb_wr_en && |svb_rd_en |-> vb_wr_half != vb_rd_half);
+
+      a_svb_slot :
+      assert property (@(posedge clk) disable iff (rst) vb_wr_en |-> !vb_wr_addr[2]);
+
+      a_sacc_read_half :
+      assert property (@(posedge clk) disable iff (rst)
+        |sacc_rd_en && dacc_rd_en |-> acc_rd_half != dacc_rd_half);
+
+      // A weight bank or list has one port and no halves. A decoder load
+      // and a walker read of one array must not meet, because a held write
+      // would then be lost.
+      a_wb_one_port :
+      assert property (@(posedge clk) disable iff (rst) (wb_wr_en & wb_rd_en) == '0);
+
+      a_bl_one_port :
+      assert property (@(posedge clk) disable iff (rst) (bl_wr_en & bl_rd_en) == '0);
+
+      for (array = 0; array < SK_NARR; array = array + 1) begin : g_array
+        a_svb_written :
+        assert property (@(posedge clk) disable iff (rst)
+          svb_rd_en[array] |->
+            svb_written[vb_rd_half][svb_rd_addr[array*SK_SVB_AW+:SK_SVB_AW]]);
+      end
+    end
+  endgenerate
+
   a_wt_half :
   assert property (@(posedge clk) disable iff (rst)
     wt_wr_en && wt_rd_en |-> wt_wr_half != wt_rd_half);
@@ -148,7 +223,8 @@ module sk_spad_chk (
   logic [1:0] ck_read_pipe;
   logic [1:0] corr_read_pipe;
 
-  wire any_read = |act_rd_en | vb_rd_en | wt_rd_en | par_rd_en | acc_rd_en | dacc_rd_en | stg_rd_en;
+  wire any_read = |act_rd_en | vb_rd_en | wt_rd_en | par_rd_en | acc_rd_en | dacc_rd_en | stg_rd_en |
+      ((SPARSE != 0) && (|{svb_rd_en, wb_rd_en, bl_rd_en, sacc_rd_en}));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -174,7 +250,12 @@ module sk_spad_chk (
   a_err_src :
   assert property (@(posedge clk) disable iff (rst)
     sp_err_valid |-> sp_err_src inside {SK_SRC_ACT_RAM, SK_SRC_V_RAM, SK_SRC_WT_RAM,
-                                        SK_SRC_ACC_RAM, SK_SRC_STG_RAM, SK_SRC_PAR_RAM});
+                                        SK_SRC_ACC_RAM, SK_SRC_STG_RAM, SK_SRC_PAR_RAM,
+                                        SK_SRC_LIST_RAM});
+
+  a_list_sparse :
+  assert property (@(posedge clk) disable iff (rst)
+    sp_err_valid && sp_err_src == SK_SRC_LIST_RAM |-> SPARSE != 0);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
@@ -183,7 +264,9 @@ module sk_spad_chk (
 
 endmodule
 
-bind sk_spad sk_spad_chk u_chk (
+bind sk_spad sk_spad_chk #(
+    .SPARSE(SPARSE)
+) u_chk (
     .clk           (clk),
     .rst           (rst),
     .act_wr_en     (act_wr_en),
@@ -196,16 +279,23 @@ bind sk_spad sk_spad_chk u_chk (
     .vb_rd_en      (vb_rd_en),
     .vb_rd_half    (vb_rd_half),
     .vb_rd_addr    (vb_rd_addr),
+    .svb_rd_en     (svb_rd_en),
+    .svb_rd_addr   (svb_rd_addr),
     .wt_wr_en      (wt_wr_en),
     .wt_wr_half    (wt_wr_half),
     .wt_rd_en      (wt_rd_en),
     .wt_rd_half    (wt_rd_half),
+    .wb_wr_en      (wb_wr_en),
+    .wb_rd_en      (wb_rd_en),
+    .bl_wr_en      (bl_wr_en),
+    .bl_rd_en      (bl_rd_en),
     .par_wr_en     (par_wr_en),
     .par_wr_half   (par_wr_half),
     .par_rd_en     (par_rd_en),
     .par_rd_half   (par_rd_half),
     .acc_rd_en     (acc_rd_en),
     .acc_rd_half   (acc_rd_half),
+    .sacc_rd_en    (sacc_rd_en),
     .dacc_rd_en    (dacc_rd_en),
     .dacc_rd_half  (dacc_rd_half),
     .stg_wr_en     (stg_wr_en),
