@@ -28,6 +28,7 @@ rtl/sk_regs_check.v
 rtl/sk_requant.v
 rtl/sk_seq.v
 rtl/sk_seq_cfg.v
+rtl/sk_seq_chunk.v
 rtl/sk_seq_fill.v
 rtl/sk_seq_issue.v
 rtl/sk_seq_log.v

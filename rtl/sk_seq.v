@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq.v : layer sequencer, pass pipeline and job control
 // ---------------------------------------------------------------------------
-module sk_seq (
+module sk_seq #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     job_valid,
@@ -139,7 +141,26 @@ module sk_seq (
     out_err_src,
     out_err_kind,
     out_err_slot,
-    out_err_syndrome
+    out_err_syndrome,
+    sd_valid,
+    sd_ready,
+    sd_first,
+    sd_again,
+    sd_kb0,
+    sd_nkb,
+    sd_done,
+    sd_err,
+    sw_valid,
+    sw_ready,
+    sw_first,
+    sw_last,
+    sw_chunk,
+    sw_ntiles,
+    sw_v_half,
+    sw_acc_half,
+    sw_pass,
+    sw_done,
+    cl_rd_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -164,6 +185,18 @@ module sk_seq (
   // long after the last item instead, which bounds the cluster pipeline.
   localparam integer QUIET_CYCLES = 64;
   localparam integer QUIET_W = 7;
+
+  // A decoder load of a full k-group moves about 3,300 beats, and its bank
+  // writes can take 4,096 cycles when every block goes to one array. The
+  // bound leaves room for the bus shared with fills and write-outs.
+  localparam integer LOAD_BOUND = 16384;
+  localparam integer LOAD_BOUND_W = 14;
+
+  // Syndromes of the progress reports
+  localparam [31:0] LOST_VF = 32'd1;
+  localparam [31:0] LOST_DR = 32'd2;
+  localparam [31:0] LOST_CHUNK = 32'd3;
+  localparam [31:0] LOST_LOAD = 32'd4;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DERIVE = 3'd1;
@@ -312,6 +345,25 @@ module sk_seq (
   input wire [SK_KIND_W-1:0] out_err_kind;
   input wire [SK_SLOT_W-1:0] out_err_slot;
   input wire [31:0] out_err_syndrome;
+  output wire sd_valid;
+  input wire sd_ready;
+  output wire sd_first;
+  output wire sd_again;
+  output wire [SK_KB_W-1:0] sd_kb0;
+  output wire [SK_NKB_W-1:0] sd_nkb;
+  input wire sd_done;
+  input wire sd_err;
+  output wire sw_valid;
+  input wire sw_ready;
+  output wire sw_first;
+  output wire sw_last;
+  output wire [SK_CHUNK_W-1:0] sw_chunk;
+  output wire [2:0] sw_ntiles;
+  output wire sw_v_half;
+  output wire sw_acc_half;
+  output wire [SK_PASS_W-1:0] sw_pass;
+  input wire sw_done;
+  input wire [SK_PASS_W-1:0] cl_rd_pass;
 
   // =========================================================================
   // Job control
@@ -346,6 +398,7 @@ module sk_seq (
   wire [ SK_SRC_W-1:0] stop_src;
   wire                 rewind;
   wire                 rerun;
+  wire                 bad_weights;
 
   // A failure charged to a pass starts a recovery, unless only its drain
   // runs again. A third failure of one pass, or one that hits a committed
@@ -354,7 +407,7 @@ module sk_seq (
   wire                 recovering = (state_reg == ST_RECOVER);
   wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
   wire                 fault_stop = third | fatal;
-  wire                 trigger = running & (fault_stop | bus_err_valid | job_abort);
+  wire                 trigger = running & (fault_stop | bus_err_valid | job_abort | bad_weights);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
   wire                 retry_now = (state_reg == ST_RUN) & rerun;
 
@@ -423,6 +476,8 @@ module sk_seq (
       cause_status = (bus_err_resp == 2'b11) ? SK_RES_DECERR : SK_RES_SLVERR;
     end else if (fault_stop) begin
       cause_status = SK_RES_FAULT;
+    end else if (bad_weights) begin
+      cause_status = SK_RES_BAD_WEIGHTS;
     end
   end
 
@@ -493,9 +548,9 @@ module sk_seq (
   wire [          1:0] side_w_log;
   wire [          1:0] side_h_log;
   wire                 one_kgroup;
-  wire                 stream;
-  wire [          3:0] chunk_cb;
-  wire [          4:0] chunk_big;
+  wire                 cfg_stream;
+  wire [          3:0] cfg_chunk_cb;
+  wire [          4:0] cfg_chunk_big;
 
   sk_seq_cfg u_cfg (
       .clk          (clk),
@@ -532,10 +587,16 @@ module sk_seq (
       .side_w_log   (side_w_log),
       .side_h_log   (side_h_log),
       .one_kgroup   (one_kgroup),
-      .stream       (stream),
-      .chunk_cb     (chunk_cb),
-      .chunk_big    (chunk_big)
+      .stream       (cfg_stream),
+      .chunk_cb     (cfg_chunk_cb),
+      .chunk_big    (cfg_chunk_big)
   );
+
+  // The sparse build keeps every k-group in its banks, and a chunk is the 8
+  // cbs that share cb >> 3, as the block lists order them
+  wire                      stream = (SPARSE == 0) & cfg_stream;
+  wire [               3:0] chunk_cb = (SPARSE != 0) ? SK_CHUNK_CB[3:0] : cfg_chunk_cb;
+  wire [               4:0] chunk_big = (SPARSE != 0) ? 5'd0 : cfg_chunk_big;
 
   // =========================================================================
   // Pass walk
@@ -554,7 +615,9 @@ module sk_seq (
   wire                      push_wt_last;
   wire                      push_act_last;
 
-  sk_seq_walk u_walk (
+  sk_seq_walk #(
+      .SPARSE(SPARSE)
+  ) u_walk (
       .clk          (clk),
       .rst          (rst),
       .start        (job_start),
@@ -616,7 +679,17 @@ module sk_seq (
   wire                  fill_wf_par;
   wire                  fill_wf_done;
 
-  sk_seq_fill u_fill (
+  wire                  fill_sd_valid;
+  wire                  fill_sd_first;
+  wire [   SK_KB_W-1:0] fill_sd_kb0;
+  wire [  SK_NKB_W-1:0] fill_sd_nkb;
+  wire                  sd_pending;
+  wire                  sd_own;
+  wire                  sd_again_valid;
+
+  sk_seq_fill #(
+      .SPARSE(SPARSE)
+  ) u_fill (
       .clk         (clk),
       .rst         (rst),
       .clear       (job_accept),
@@ -665,8 +738,27 @@ module sk_seq (
       .wf_ncb      (fill_wf_ncb),
       .wf_rows     (fill_wf_rows),
       .wf_par      (fill_wf_par),
-      .wf_done     (fill_wf_done)
+      .wf_done     (fill_wf_done),
+      .sd_valid    (fill_sd_valid),
+      .sd_ready    (sd_ready & ~sd_own),
+      .sd_first    (fill_sd_first),
+      .sd_kb0      (fill_sd_kb0),
+      .sd_nkb      (fill_sd_nkb),
+      .sd_done     (sd_done),
+      .sd_err      (sd_err),
+      .sd_pending  (sd_pending)
   );
+
+  // A reload repeats the fields of the last load taken. It is dropped in
+  // the first cycle of a stop, before the recovery steps are abandoned.
+  assign sd_valid    = sd_own ? (sd_again_valid & ~dma_stop_reg) : fill_sd_valid;
+  assign sd_again    = sd_own;
+  assign sd_first    = fill_sd_first;
+  assign sd_kb0      = fill_sd_kb0;
+  assign sd_nkb      = fill_sd_nkb;
+
+  // A load that fails the format check stops the job
+  assign bad_weights = (SPARSE != 0) & sd_done & sd_err;
 
   // =========================================================================
   // Pass records, V fill, drain and write-out
@@ -712,7 +804,9 @@ module sk_seq (
   // No pass commits once a stop has begun
   wire                      commit_en = ((state_reg == ST_RUN) | recovering) & ~trigger & ~timeout;
 
-  sk_seq_pass u_pass (
+  sk_seq_pass #(
+      .SPARSE(SPARSE)
+  ) u_pass (
       .clk          (clk),
       .rst          (rst),
       .clear        (job_accept),
@@ -817,55 +911,138 @@ module sk_seq (
   );
 
   // =========================================================================
-  // Accumulate issue
+  // Accumulate issue: weight rows and slots (dense), chunk commands (sparse)
   // =========================================================================
   wire [RING_AW-1:0] wx_pass;
   wire [RING_AW-1:0] cl_pass;
+  wire               chunk_lost;
+  wire [RING_AW-1:0] chunk_lost_pass;
 
-  sk_seq_issue u_issue (
-      .clk           (clk),
-      .rst           (rst),
-      .start         (job_start),
-      .rewind        (rewind),
-      .halt          (~go),
-      .cfg_cb        (cfg_cb),
-      .cfg_chunk_cb  (chunk_cb),
-      .cfg_chunk_big (chunk_big),
-      .stream        (stream),
-      .walk_ptr      (walk_ptr),
-      .walk_done     (walk_done),
-      .rd_ptr        (is_rd_ptr),
-      .rd_ntiles     (is_rd_ntiles),
-      .rd_nkb        (is_rd_nkb),
-      .rd_wt_seq     (is_rd_wt_seq),
-      .wt_rel_seq    (wt_rel_seq),
-      .wt_done_seq   (wt_done_seq),
-      .st_done_seq   (st_done_seq),
-      .st_rel_seq    (st_rel_seq),
-      .vf_near       (vf_near),
-      .commit_ptr    (commit_ptr),
-      .v_rel_seq     (v_rel_seq),
-      .wx_pass       (wx_pass),
-      .cl_pass       (cl_pass),
-      .busy          (issue_busy),
-      .wt_rd_en      (wt_rd_en),
-      .wt_rd_half    (wt_rd_half),
-      .wt_rd_row     (wt_rd_row),
-      .wx_valid      (wx_valid),
-      .wx_row        (wx_row),
-      .vb_rd_en      (vb_rd_en),
-      .vb_rd_half    (vb_rd_half),
-      .vb_rd_addr    (vb_rd_addr),
-      .cl_in_valid   (cl_in_valid),
-      .cl_in_slot    (cl_in_slot),
-      .cl_in_kb      (cl_in_kb),
-      .cl_in_first   (cl_in_first),
-      .cl_in_swap    (cl_in_swap),
-      .cl_in_last    (cl_in_last),
-      .cl_in_acc_half(cl_in_acc_half)
-  );
+  generate
+    if (SPARSE == 0) begin : g_dense
+      sk_seq_issue u_issue (
+          .clk           (clk),
+          .rst           (rst),
+          .start         (job_start),
+          .rewind        (rewind),
+          .halt          (~go),
+          .cfg_cb        (cfg_cb),
+          .cfg_chunk_cb  (chunk_cb),
+          .cfg_chunk_big (chunk_big),
+          .stream        (stream),
+          .walk_ptr      (walk_ptr),
+          .walk_done     (walk_done),
+          .rd_ptr        (is_rd_ptr),
+          .rd_ntiles     (is_rd_ntiles),
+          .rd_nkb        (is_rd_nkb),
+          .rd_wt_seq     (is_rd_wt_seq),
+          .wt_rel_seq    (wt_rel_seq),
+          .wt_done_seq   (wt_done_seq),
+          .st_done_seq   (st_done_seq),
+          .st_rel_seq    (st_rel_seq),
+          .vf_near       (vf_near),
+          .commit_ptr    (commit_ptr),
+          .v_rel_seq     (v_rel_seq),
+          .wx_pass       (wx_pass),
+          .cl_pass       (cl_pass),
+          .busy          (issue_busy),
+          .wt_rd_en      (wt_rd_en),
+          .wt_rd_half    (wt_rd_half),
+          .wt_rd_row     (wt_rd_row),
+          .wx_valid      (wx_valid),
+          .wx_row        (wx_row),
+          .vb_rd_en      (vb_rd_en),
+          .vb_rd_half    (vb_rd_half),
+          .vb_rd_addr    (vb_rd_addr),
+          .cl_in_valid   (cl_in_valid),
+          .cl_in_slot    (cl_in_slot),
+          .cl_in_kb      (cl_in_kb),
+          .cl_in_first   (cl_in_first),
+          .cl_in_swap    (cl_in_swap),
+          .cl_in_last    (cl_in_last),
+          .cl_in_acc_half(cl_in_acc_half)
+      );
 
-  assign busy_pulse = cl_in_valid;
+      assign busy_pulse      = cl_in_valid;
+      assign chunk_lost      = 1'b0;
+      assign chunk_lost_pass = {RING_AW{1'b0}};
+
+      assign sw_valid        = 1'b0;
+      assign sw_first        = 1'b0;
+      assign sw_last         = 1'b0;
+      assign sw_chunk        = {SK_CHUNK_W{1'b0}};
+      assign sw_ntiles       = 3'd0;
+      assign sw_v_half       = 1'b0;
+      assign sw_acc_half     = 1'b0;
+      assign sw_pass         = {SK_PASS_W{1'b0}};
+
+      // The list walker ports exist in both builds so that the top level
+      // wires them alike
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_sparse = &{1'b0, sw_ready, sw_done, cl_rd_pass};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_sparse
+      sk_seq_chunk u_chunk (
+          .clk        (clk),
+          .rst        (rst),
+          .start      (job_start),
+          .rewind     (rewind),
+          .halt       (~go),
+          .cfg_cb     (cfg_cb),
+          .walk_ptr   (walk_ptr),
+          .rd_ptr     (is_rd_ptr),
+          .rd_ntiles  (is_rd_ntiles[2:0]),
+          .rd_wt_seq  (is_rd_wt_seq),
+          .wt_rel_seq (wt_rel_seq),
+          .wt_done_seq(wt_done_seq),
+          .vf_near    (vf_near),
+          .commit_ptr (commit_ptr),
+          .v_rel_seq  (v_rel_seq),
+          .busy       (issue_busy),
+          .lost_hold  (lost_valid),
+          .lost       (chunk_lost),
+          .lost_pass  (chunk_lost_pass),
+          .sw_valid   (sw_valid),
+          .sw_ready   (sw_ready),
+          .sw_first   (sw_first),
+          .sw_last    (sw_last),
+          .sw_chunk   (sw_chunk),
+          .sw_ntiles  (sw_ntiles),
+          .sw_v_half  (sw_v_half),
+          .sw_acc_half(sw_acc_half),
+          .sw_pass    (sw_pass),
+          .sw_done    (sw_done)
+      );
+
+      // The arrays run a chunk while its command is open. The V, bank and
+      // list reads are charged to the pass the cluster names with its data.
+      assign busy_pulse     = issue_busy;
+      assign wx_pass        = cl_rd_pass;
+      assign cl_pass        = cl_rd_pass;
+      assign st_rel_seq     = {SEQ_W{1'b0}};
+
+      assign wt_rd_en       = 1'b0;
+      assign wt_rd_half     = 1'b0;
+      assign wt_rd_row      = {SK_WT_AW{1'b0}};
+      assign wx_valid       = 1'b0;
+      assign wx_row         = 3'd0;
+      assign vb_rd_en       = 1'b0;
+      assign vb_rd_half     = 1'b0;
+      assign vb_rd_addr     = {SK_VB_AW{1'b0}};
+      assign cl_in_valid    = 1'b0;
+      assign cl_in_slot     = {SK_SLOT_W{1'b0}};
+      assign cl_in_kb       = 3'd0;
+      assign cl_in_first    = 1'b0;
+      assign cl_in_swap     = 1'b0;
+      assign cl_in_last     = 1'b0;
+      assign cl_in_acc_half = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_dense = &{1'b0, walk_done, is_rd_nkb, is_rd_ntiles[3], st_done_seq, stream};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   assign cl_in_pass = cl_pass;
 
   // Passes whose last accumulator write has been presented, counted once
@@ -903,6 +1080,40 @@ module sk_seq (
   assign quiet        = (quiet_reg == QUIET_CYCLES[QUIET_W-1:0]);
 
   // =========================================================================
+  // Decoder load progress
+  // =========================================================================
+  // A load waiting to be taken, taken and not ended, or repeated by the
+  // recovery is bounded like the other commands. A lost load that was taken
+  // is repeated with sd_again. One waiting to be taken is withdrawn by the
+  // recovery and raised again. A stop flushes the decoder and never waits
+  // for a load, so the bound runs only while the job runs or recovers.
+  reg [LOAD_BOUND_W-1:0] load_age_reg;
+  wire ref_load_req;
+
+  wire sd_accept = sd_valid & sd_ready;
+  wire load_open = (SPARSE != 0) & ((state_reg == ST_RUN) | recovering) &
+      (sd_valid | sd_pending | sd_own);
+  wire load_age_end = (load_age_reg == LOAD_BOUND[LOAD_BOUND_W-1:0] - 1'b1);
+  wire load_lost = load_open & ~sd_accept & ~sd_done & load_age_end & ~lost_valid & ~chunk_lost;
+
+  // Progress reports, one per cycle. A lost load is charged to the oldest
+  // uncommitted pass, which is the first of its k-group to wait for it.
+  wire seq_lost_valid = lost_valid | chunk_lost | load_lost;
+  wire seq_lost_drain = lost_valid & lost_drain;
+  wire [31:0] seq_lost_syndrome = lost_valid ? (lost_drain ? LOST_DR : LOST_VF) :
+      (chunk_lost ? LOST_CHUNK : LOST_LOAD);
+  wire [RING_AW-1:0] seq_lost_pass = lost_valid ? lost_pass :
+      (chunk_lost ? chunk_lost_pass : commit_ptr[RING_AW-1:0]);
+
+  always @(posedge clk) begin
+    if (rst | job_accept | ~load_open | sd_accept | sd_done | load_lost) begin
+      load_age_reg <= {LOAD_BOUND_W{1'b0}};
+    end else if (~load_age_end) begin
+      load_age_reg <= load_age_reg + 1'b1;
+    end
+  end
+
+  // =========================================================================
   // Rewind and refetch
   // =========================================================================
   wire                 ref_act_req;
@@ -917,77 +1128,85 @@ module sk_seq (
   wire                 units_quiet = ~vf_busy & ~dr_busy & ~issue_busy & quiet;
 
   sk_seq_retry u_retry (
-      .clk          (clk),
-      .rst          (rst),
-      .clear        (job_accept),
-      .recover      (recovering),
-      .halt         ((state_reg == ST_STOP) | (state_reg == ST_FLUSH)),
-      .cfg_pad      (cfg_pad),
-      .cfg_conv1    (cfg_conv1),
-      .stream       (stream),
-      .units_quiet  (units_quiet),
-      .req_act      (ref_act_req),
-      .req_wt       (ref_wt_req),
-      .req_par      (ref_par_req),
-      .req_block    (ref_req_block),
-      .req_pass     (ref_req_pass),
-      .req_slot     (ref_req_slot),
-      .ref_ptr      (ref_ptr),
-      .ref_ty0      (ref_ty0),
-      .ref_tx0      (ref_tx0),
-      .ref_ly       (ref_ly),
-      .ref_lx       (ref_lx),
-      .ref_act_half (ref_act_half),
-      .ref_wt_half  (ref_wt_half),
-      .ref_kb0      (ref_kb0),
-      .ref_nkb      (ref_nkb),
-      .rewind       (rewind),
-      .refetch      (refetch),
-      .fill_af_valid(fill_af_valid),
-      .fill_af_ready(fill_af_ready),
-      .fill_af_half (fill_af_half),
-      .fill_af_iy0  (fill_af_iy0),
-      .fill_af_ix0  (fill_af_ix0),
-      .fill_af_rows (fill_af_rows),
-      .fill_af_cols (fill_af_cols),
-      .fill_af_done (fill_af_done),
-      .fill_wf_valid(fill_wf_valid),
-      .fill_wf_ready(fill_wf_ready),
-      .fill_wf_half (fill_wf_half),
-      .fill_wf_kb0  (fill_wf_kb0),
-      .fill_wf_nkb  (fill_wf_nkb),
-      .fill_wf_cb0  (fill_wf_cb0),
-      .fill_wf_ncb  (fill_wf_ncb),
-      .fill_wf_rows (fill_wf_rows),
-      .fill_wf_par  (fill_wf_par),
-      .fill_wf_done (fill_wf_done),
-      .af_valid     (af_valid),
-      .af_ready     (af_ready),
-      .af_half      (af_half),
-      .af_iy0       (af_iy0),
-      .af_ix0       (af_ix0),
-      .af_rows      (af_rows),
-      .af_cols      (af_cols),
-      .af_ly0       (af_ly0),
-      .af_lx0       (af_lx0),
-      .af_done      (af_done),
-      .wf_valid     (wf_valid),
-      .wf_ready     (wf_ready),
-      .wf_half      (wf_half),
-      .wf_kb0       (wf_kb0),
-      .wf_nkb       (wf_nkb),
-      .wf_cb0       (wf_cb0),
-      .wf_ncb       (wf_ncb),
-      .wf_rows      (wf_rows),
-      .wf_par       (wf_par),
-      .wf_row0      (wf_row0),
-      .wf_done      (wf_done)
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (job_accept),
+      .recover       (recovering),
+      .halt          ((state_reg == ST_STOP) | (state_reg == ST_FLUSH)),
+      .cfg_pad       (cfg_pad),
+      .cfg_conv1     (cfg_conv1),
+      .stream        (stream),
+      .units_quiet   (units_quiet),
+      .req_act       (ref_act_req),
+      .req_wt        (ref_wt_req),
+      .req_par       (ref_par_req),
+      .req_load      (ref_load_req | (load_lost & sd_pending)),
+      .req_block     (ref_req_block),
+      .req_pass      (ref_req_pass),
+      .req_slot      (ref_req_slot),
+      .ref_ptr       (ref_ptr),
+      .ref_ty0       (ref_ty0),
+      .ref_tx0       (ref_tx0),
+      .ref_ly        (ref_ly),
+      .ref_lx        (ref_lx),
+      .ref_act_half  (ref_act_half),
+      .ref_wt_half   (ref_wt_half),
+      .ref_kb0       (ref_kb0),
+      .ref_nkb       (ref_nkb),
+      .rewind        (rewind),
+      .refetch       (refetch),
+      .fill_af_valid (fill_af_valid),
+      .fill_af_ready (fill_af_ready),
+      .fill_af_half  (fill_af_half),
+      .fill_af_iy0   (fill_af_iy0),
+      .fill_af_ix0   (fill_af_ix0),
+      .fill_af_rows  (fill_af_rows),
+      .fill_af_cols  (fill_af_cols),
+      .fill_af_done  (fill_af_done),
+      .fill_wf_valid (fill_wf_valid),
+      .fill_wf_ready (fill_wf_ready),
+      .fill_wf_half  (fill_wf_half),
+      .fill_wf_kb0   (fill_wf_kb0),
+      .fill_wf_nkb   (fill_wf_nkb),
+      .fill_wf_cb0   (fill_wf_cb0),
+      .fill_wf_ncb   (fill_wf_ncb),
+      .fill_wf_rows  (fill_wf_rows),
+      .fill_wf_par   (fill_wf_par),
+      .fill_wf_done  (fill_wf_done),
+      .af_valid      (af_valid),
+      .af_ready      (af_ready),
+      .af_half       (af_half),
+      .af_iy0        (af_iy0),
+      .af_ix0        (af_ix0),
+      .af_rows       (af_rows),
+      .af_cols       (af_cols),
+      .af_ly0        (af_ly0),
+      .af_lx0        (af_lx0),
+      .af_done       (af_done),
+      .wf_valid      (wf_valid),
+      .wf_ready      (wf_ready),
+      .wf_half       (wf_half),
+      .wf_kb0        (wf_kb0),
+      .wf_nkb        (wf_nkb),
+      .wf_cb0        (wf_cb0),
+      .wf_ncb        (wf_ncb),
+      .wf_rows       (wf_rows),
+      .wf_par        (wf_par),
+      .wf_row0       (wf_row0),
+      .wf_done       (wf_done),
+      .load_lost     (load_lost),
+      .sd_own        (sd_own),
+      .sd_again_valid(sd_again_valid),
+      .sd_ready      (sd_ready),
+      .sd_done       (sd_done)
   );
 
   // =========================================================================
   // Fault log
   // =========================================================================
-  sk_seq_log u_log (
+  sk_seq_log #(
+      .SPARSE(SPARSE)
+  ) u_log (
       .clk             (clk),
       .rst             (rst),
       .active          (state_reg != ST_IDLE),
@@ -1013,9 +1232,10 @@ module sk_seq (
       .out_err_syndrome(out_err_syndrome),
       .bus_err_valid   (bus_err_valid),
       .bus_err_addr    (bus_err_addr[31:0]),
-      .lost_valid      (lost_valid),
-      .lost_drain      (lost_drain),
-      .lost_pass       (lost_pass),
+      .lost_valid      (seq_lost_valid),
+      .lost_drain      (seq_lost_drain),
+      .lost_syndrome   (seq_lost_syndrome),
+      .lost_pass       (seq_lost_pass),
       .xf_pass         (xf_pass),
       .act_pass        (act_pass),
       .act_slot        (xf_act_slot),
@@ -1041,6 +1261,7 @@ module sk_seq (
       .ref_act         (ref_act_req),
       .ref_wt          (ref_wt_req),
       .ref_par         (ref_par_req),
+      .ref_load        (ref_load_req),
       .ref_block       (ref_req_block),
       .ref_pass        (ref_req_pass),
       .ref_slot        (ref_req_slot),

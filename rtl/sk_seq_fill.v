@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq_fill.v : activation and weight fill commands
 // ---------------------------------------------------------------------------
-module sk_seq_fill (
+module sk_seq_fill #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     clear,
@@ -50,7 +52,15 @@ module sk_seq_fill (
     wf_ncb,
     wf_rows,
     wf_par,
-    wf_done
+    wf_done,
+    sd_valid,
+    sd_ready,
+    sd_first,
+    sd_kb0,
+    sd_nkb,
+    sd_done,
+    sd_err,
+    sd_pending
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -112,6 +122,14 @@ module sk_seq_fill (
   output wire wf_rows;
   output wire wf_par;
   input wire wf_done;
+  output wire sd_valid;
+  input wire sd_ready;
+  output wire sd_first;
+  output wire [SK_KB_W-1:0] sd_kb0;
+  output wire [SK_NKB_W-1:0] sd_nkb;
+  input wire sd_done;
+  input wire sd_err;
+  output wire sd_pending;
 
   // =========================================================================
   // Activation fills, one region after another
@@ -122,11 +140,13 @@ module sk_seq_fill (
   wire [SK_TILE_W-1:0] region_tx0;
   wire [   SIDE_W-1:0] region_th;
   wire [   SIDE_W-1:0] region_tw;
+  wire                 af_restart;
+  wire                 af_walk_done;
 
   sk_seq_zwalk u_af_walk (
       .clk         (clk),
       .rst         (rst),
-      .start       (start),
+      .start       (start | af_restart),
       .tiles_y     (tiles_y),
       .tiles_x     (tiles_x),
       .regions_y   (regions_y),
@@ -140,8 +160,24 @@ module sk_seq_fill (
       .out_tx0     (region_tx0),
       .out_th      (region_th),
       .out_tw      (region_tw),
-      .done        (regions_done)
+      .done        (af_walk_done)
   );
+
+  // The sparse build fills every region once per k-group
+  reg [SK_KB_W-1:0] af_kb0_reg;
+  wire [SK_KB_W-1:0] af_kb_left = cfg_kb - af_kb0_reg;
+  wire af_kg_last = (SPARSE == 0) | (af_kb_left <= {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb});
+
+  assign af_restart   = (SPARSE != 0) & go & af_walk_done & ~af_kg_last;
+  assign regions_done = af_walk_done & af_kg_last;
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      af_kb0_reg <= {SK_KB_W{1'b0}};
+    end else if (af_restart) begin
+      af_kb0_reg <= af_kb0_reg + {{(SK_KB_W - SK_NKB_W) {1'b0}}, cfg_nkb};
+    end
+  end
 
   reg                   af_valid_reg;
   reg                   af_half_reg;
@@ -268,7 +304,7 @@ module sk_seq_fill (
         if (wf_kg_last) begin
           wf_next_kb0_reg <= {SK_KB_W{1'b0}};
           wf_region_reg   <= wf_region_reg + 1'b1;
-          wf_finished_reg <= wf_region_last;
+          wf_finished_reg <= wf_region_last | (SPARSE != 0);
         end else begin
           wf_next_kb0_reg <= wf_next_kb0_reg + cfg_nkb_wide;
         end
@@ -308,8 +344,8 @@ module sk_seq_fill (
         wf_kb0_reg  <= wf_next_kb0_reg;
         wf_nkb_reg  <= wf_kg_last ? wf_left[SK_NKB_W-1:0] : cfg_nkb;
         wf_cb0_reg  <= {SK_CB_W{1'b0}};
-        wf_ncb_reg  <= stream ? {SK_NCB_W{1'b0}} : cfg_cb[SK_NCB_W-1:0];
-        wf_rows_reg <= ~stream;
+        wf_ncb_reg  <= (stream | (SPARSE != 0)) ? {SK_NCB_W{1'b0}} : cfg_cb[SK_NCB_W-1:0];
+        wf_rows_reg <= ~stream & (SPARSE == 0);
         wf_par_reg  <= 1'b1;
       end else begin
         wf_half_reg <= st_seq_reg[0];
@@ -331,8 +367,75 @@ module sk_seq_fill (
   assign wf_ncb      = wf_ncb_reg;
   assign wf_rows     = wf_rows_reg;
   assign wf_par      = wf_par_reg;
-  assign wt_done_seq = wt_done_seq_reg;
   assign stream_ptr  = st_ptr_reg[RING_AW-1:0];
   assign st_done_seq = st_done_seq_reg;
+
+  // =========================================================================
+  // Decoder loads, sparse build
+  // =========================================================================
+  // The weight banks hold one k-group, so a load starts only once every
+  // pass of the k-group before has committed and released it. A k-group is
+  // ready when both its parameters and its banks are loaded.
+  reg sd_valid_reg;
+  reg sd_first_reg;
+  reg sd_job_first_reg;
+  reg [SK_KB_W-1:0] sd_kb0_reg;
+  reg [SK_NKB_W-1:0] sd_nkb_reg;
+  reg [SK_KB_W-1:0] sd_next_kb0_reg;
+  reg sd_finished_reg;
+  reg [SEQ_W-1:0] sd_seq_reg;
+  reg [SEQ_W-1:0] sd_done_seq_reg;
+  reg [SEQ_W-1:0] kg_done_seq_reg;
+
+  wire sd_accept = sd_valid_reg & sd_ready;
+  wire [SK_KB_W-1:0] sd_left = cfg_kb - sd_next_kb0_reg;
+  wire sd_kg_last = (sd_left <= cfg_nkb_wide);
+  wire sd_open = (sd_seq_reg != sd_done_seq_reg);
+  wire sd_raise = (SPARSE != 0) & ~sd_finished_reg & ~sd_open & (sd_seq_reg == wt_rel_seq);
+
+  always @(posedge clk) begin
+    if (rst | clear) begin
+      sd_valid_reg     <= 1'b0;
+      sd_job_first_reg <= 1'b1;
+      sd_next_kb0_reg  <= {SK_KB_W{1'b0}};
+      sd_finished_reg  <= 1'b0;
+      sd_seq_reg       <= {SEQ_W{1'b0}};
+      sd_done_seq_reg  <= {SEQ_W{1'b0}};
+      kg_done_seq_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      sd_valid_reg <= go & (sd_valid_reg ? ~sd_ready : sd_raise);
+      if (sd_accept) begin
+        sd_seq_reg       <= sd_seq_reg + 1'b1;
+        sd_job_first_reg <= 1'b0;
+        sd_next_kb0_reg  <= sd_next_kb0_reg + cfg_nkb_wide;
+        sd_finished_reg  <= sd_kg_last;
+      end
+
+      // A reload after a bank double error ends with a done of its own,
+      // which counts only when the load it repeats never ended
+      if (sd_done & ~sd_err & sd_open) sd_done_seq_reg <= sd_done_seq_reg + 1'b1;
+
+      if ((wt_done_seq_reg != kg_done_seq_reg) & (sd_done_seq_reg != kg_done_seq_reg)) begin
+        kg_done_seq_reg <= kg_done_seq_reg + 1'b1;
+      end
+    end
+  end
+
+  // The fields stay with the last load taken, which a reload repeats
+  always @(posedge clk) begin
+    if (~sd_valid_reg & sd_raise) begin
+      sd_first_reg <= sd_job_first_reg;
+      sd_kb0_reg   <= sd_next_kb0_reg;
+      sd_nkb_reg   <= sd_kg_last ? sd_left[SK_NKB_W-1:0] : cfg_nkb;
+    end
+  end
+
+  assign sd_valid    = sd_valid_reg;
+  assign sd_first    = sd_first_reg;
+  assign sd_kb0      = sd_kb0_reg;
+  assign sd_nkb      = sd_nkb_reg;
+  assign sd_pending  = sd_open;
+
+  assign wt_done_seq = (SPARSE != 0) ? kg_done_seq_reg : wt_done_seq_reg;
 
 endmodule

@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq_log.v : fault attribution and error log entries
 // ---------------------------------------------------------------------------
-module sk_seq_log (
+module sk_seq_log #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     active,
@@ -29,6 +31,7 @@ module sk_seq_log (
     bus_err_addr,
     lost_valid,
     lost_drain,
+    lost_syndrome,
     lost_pass,
     xf_pass,
     act_pass,
@@ -55,6 +58,7 @@ module sk_seq_log (
     ref_act,
     ref_wt,
     ref_par,
+    ref_load,
     ref_block,
     ref_pass,
     ref_slot,
@@ -85,10 +89,6 @@ module sk_seq_log (
   localparam integer SRC_SEQ = 5;
   localparam integer NSRC = 6;
 
-  // Syndrome of a progress report
-  localparam [31:0] LOST_VF = 32'd1;
-  localparam [31:0] LOST_DR = 32'd2;
-
   input wire clk;
   input wire rst;
   input wire active;
@@ -116,6 +116,7 @@ module sk_seq_log (
   input wire [31:0] bus_err_addr;
   input wire lost_valid;
   input wire lost_drain;
+  input wire [31:0] lost_syndrome;
   input wire [RING_AW-1:0] lost_pass;
   input wire [RING_AW-1:0] xf_pass;
   input wire [RING_AW-1:0] act_pass;
@@ -142,6 +143,7 @@ module sk_seq_log (
   output wire ref_act;
   output wire ref_wt;
   output wire ref_par;
+  output wire ref_load;
   output wire [BLOCK_W-1:0] ref_block;
   output wire [RING_AW-1:0] ref_pass;
   output wire [SK_SLOT_W-1:0] ref_slot;
@@ -170,6 +172,8 @@ module sk_seq_log (
   reg [SK_SLOT_W-1:0] sp_slot;
   reg sp_retry;
   wire dr_half_hit = dr_busy & (sp_err_half == dr_pass[0]);
+  wire [SK_SLOT_W-1:0] v_slot = (SPARSE != 0) ? {1'b0, sp_err_addr[1:0]} :
+      sp_err_addr[SK_SLOT_W-1:0];
 
   always @(*) begin
     sp_pass  = commit_pass;
@@ -180,11 +184,15 @@ module sk_seq_log (
         sp_pass = act_pass;
         sp_slot = act_slot;
       end
+      // A sparse V word address is {cb_local, slot[1:0]}
       SK_SRC_V_RAM: begin
         sp_pass = cl_pass;
-        sp_slot = sp_err_addr[SK_SLOT_W-1:0];
+        sp_slot = v_slot;
       end
       SK_SRC_WT_RAM: begin
+        sp_pass = wx_pass;
+      end
+      SK_SRC_LIST_RAM: begin
         sp_pass = wx_pass;
       end
       SK_SRC_ACC_RAM: begin
@@ -276,7 +284,7 @@ module sk_seq_log (
     new_slot[SRC_SEQ]     = {SK_SLOT_W{1'b0}};
     new_src[SRC_SEQ]      = SK_SRC_SEQ;
     new_kind[SRC_SEQ]     = SK_KIND_ADDR;
-    new_syndrome[SRC_SEQ] = lost_drain ? LOST_DR : LOST_VF;
+    new_syndrome[SRC_SEQ] = lost_syndrome;
     new_repeat[SRC_SEQ]   = lost_drain;
   end
 
@@ -321,10 +329,14 @@ module sk_seq_log (
   assign stop_src = sp_fatal ? sp_err_src : third_src;
 
   // Refetch requests: an activation patch, the weight block holding the
-  // failing row, or a k-group's parameters
+  // failing row, or a k-group's parameters. A sparse bank or list word is
+  // restored by reloading the whole k-group.
+  wire sparse_bank = (sp_err_src == SK_SRC_WT_RAM) | (sp_err_src == SK_SRC_LIST_RAM);
+
   assign ref_act   = new_valid[SRC_SP] & (sp_err_src == SK_SRC_ACT_RAM);
-  assign ref_wt    = new_valid[SRC_SP] & (sp_err_src == SK_SRC_WT_RAM);
+  assign ref_wt    = (SPARSE == 0) & new_valid[SRC_SP] & (sp_err_src == SK_SRC_WT_RAM);
   assign ref_par   = new_valid[SRC_SP] & (sp_err_src == SK_SRC_PAR_RAM);
+  assign ref_load  = (SPARSE != 0) & new_valid[SRC_SP] & sparse_bank;
   assign ref_pass  = sp_pass;
   assign ref_slot  = sp_slot;
   assign ref_block = sp_err_addr[SK_WT_AW-1:SK_WT_AW-BLOCK_W];

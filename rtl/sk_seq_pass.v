@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq_pass.v : pass records, V fill, drain and write-out
 // ---------------------------------------------------------------------------
-module sk_seq_pass (
+module sk_seq_pass #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     clear,
@@ -568,7 +570,7 @@ module sk_seq_pass (
       dr_ntiles_reg     <= ring_ntiles[dr_slot];
       dr_kb0_reg        <= ring_kb0[dr_slot];
       dr_nkb_reg        <= ring_nkb[dr_slot];
-      dr_cnt_expect_reg <= cfg_cb;
+      dr_cnt_expect_reg <= (SPARSE != 0) ? {SK_CNT_W{1'b0}} : cfg_cb;
     end
   end
 

@@ -14,6 +14,7 @@ module sk_seq_retry (
     req_act,
     req_wt,
     req_par,
+    req_load,
     req_block,
     req_pass,
     req_slot,
@@ -66,7 +67,12 @@ module sk_seq_retry (
     wf_rows,
     wf_par,
     wf_row0,
-    wf_done
+    wf_done,
+    load_lost,
+    sd_own,
+    sd_again_valid,
+    sd_ready,
+    sd_done
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -77,13 +83,15 @@ module sk_seq_retry (
   localparam integer LOC_W = 3;
   localparam integer BLOCK_W = SK_WT_AW - 3;  // weight block of a store half
 
-  localparam [2:0] R_IDLE = 3'd0;
-  localparam [2:0] R_WAIT = 3'd1;
-  localparam [2:0] R_ACT_CMD = 3'd2;
-  localparam [2:0] R_ACT_FILL = 3'd3;
-  localparam [2:0] R_WT_CMD = 3'd4;
-  localparam [2:0] R_WT_FILL = 3'd5;
-  localparam [2:0] R_REWIND = 3'd6;
+  localparam [3:0] R_IDLE = 4'd0;
+  localparam [3:0] R_WAIT = 4'd1;
+  localparam [3:0] R_ACT_CMD = 4'd2;
+  localparam [3:0] R_ACT_FILL = 4'd3;
+  localparam [3:0] R_WT_CMD = 4'd4;
+  localparam [3:0] R_WT_FILL = 4'd5;
+  localparam [3:0] R_REWIND = 4'd6;
+  localparam [3:0] R_SD_CMD = 4'd7;
+  localparam [3:0] R_SD_LOAD = 4'd8;
 
   // An activation refetch covers one tile's 4 x 4 input patch
   localparam [SK_PATCH_W-1:0] PATCH = 6'd4;
@@ -100,6 +108,7 @@ module sk_seq_retry (
   input wire req_act;
   input wire req_wt;
   input wire req_par;
+  input wire req_load;
   input wire [BLOCK_W-1:0] req_block;
   input wire [RING_AW-1:0] req_pass;
   input wire [SK_SLOT_W-1:0] req_slot;
@@ -153,6 +162,11 @@ module sk_seq_retry (
   output wire wf_par;
   output wire [SK_WT_AW-1:0] wf_row0;
   input wire wf_done;
+  input wire load_lost;
+  output wire sd_own;
+  output wire sd_again_valid;
+  input wire sd_ready;
+  input wire sd_done;
 
   // =========================================================================
   // Refetch requests of the current attempt
@@ -170,19 +184,23 @@ module sk_seq_retry (
   reg                  wt_rows_reg;
   reg  [  BLOCK_W-1:0] wt_block_reg;
 
+  reg                  load_pend_reg;
+
   wire                 wt_req = (req_wt & ~stream) | req_par;
 
-  reg  [          2:0] state_reg;
+  reg  [          3:0] state_reg;
 
   wire                 abandon = rst | clear | halt;
 
   always @(posedge clk) begin
     if (abandon | (state_reg == R_REWIND)) begin
-      act_pend_reg <= 1'b0;
-      wt_pend_reg  <= 1'b0;
+      act_pend_reg  <= 1'b0;
+      wt_pend_reg   <= 1'b0;
+      load_pend_reg <= 1'b0;
     end else begin
       if (req_act & ~act_pend_reg) act_pend_reg <= 1'b1;
       if (wt_req & ~wt_pend_reg) wt_pend_reg <= 1'b1;
+      if (req_load) load_pend_reg <= 1'b1;
     end
   end
 
@@ -243,6 +261,8 @@ module sk_seq_retry (
               if (fills_idle) state_reg <= R_ACT_CMD;
             end else if (wt_pend_reg) begin
               if (fills_idle) state_reg <= R_WT_CMD;
+            end else if (load_pend_reg) begin
+              state_reg <= R_SD_CMD;
             end else if (~stream | wt_port_idle) begin
               state_reg <= R_REWIND;
             end
@@ -252,13 +272,23 @@ module sk_seq_retry (
           if (af_ready) state_reg <= R_ACT_FILL;
         end
         R_ACT_FILL: begin
-          if (af_done) state_reg <= wt_pend_reg ? R_WT_CMD : R_REWIND;
+          if (af_done) state_reg <= wt_pend_reg ? R_WT_CMD : (load_pend_reg ? R_SD_CMD : R_REWIND);
         end
         R_WT_CMD: begin
           if (wf_ready) state_reg <= R_WT_FILL;
         end
         R_WT_FILL: begin
-          if (wf_done) state_reg <= R_REWIND;
+          if (wf_done) state_reg <= load_pend_reg ? R_SD_CMD : R_REWIND;
+        end
+
+        // A reload that the decoder neither takes nor ends within its bound
+        // is given up. The lost load is charged and found again later.
+        R_SD_CMD: begin
+          if (load_lost) state_reg <= R_REWIND;
+          else if (sd_ready) state_reg <= R_SD_LOAD;
+        end
+        R_SD_LOAD: begin
+          if (sd_done | load_lost) state_reg <= R_REWIND;
         end
         default: begin
           state_reg <= R_IDLE;
@@ -267,8 +297,11 @@ module sk_seq_retry (
     end
   end
 
-  assign rewind  = (state_reg == R_REWIND);
-  assign refetch = own_af | own_wf;
+  assign rewind         = (state_reg == R_REWIND);
+  assign refetch        = own_af | own_wf | sd_own;
+
+  assign sd_own         = (state_reg == R_SD_CMD) | (state_reg == R_SD_LOAD);
+  assign sd_again_valid = (state_reg == R_SD_CMD);
 
   // =========================================================================
   // Refetch commands

@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq_walk.v : pass walk over regions, k-groups and sub-blocks
 // ---------------------------------------------------------------------------
-module sk_seq_walk (
+module sk_seq_walk #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     start,
@@ -88,11 +90,12 @@ module sk_seq_walk (
   wire [   SIDE_W-1:0] zw_th;
   wire [   SIDE_W-1:0] zw_tw;
   wire                 zw_done;
+  wire                 kgroup_restart;
 
   sk_seq_zwalk u_zwalk (
       .clk         (clk),
       .rst         (rst),
-      .start       (start),
+      .start       (start | kgroup_restart),
       .tiles_y     (tiles_y),
       .tiles_x     (tiles_x),
       .regions_y   (regions_y),
@@ -144,7 +147,11 @@ module sk_seq_walk (
   wire [LOC_W-1:0] lowest_pair = pair_used & (~pair_used + 1'b1);
   wire [CODE_W-1:0] jump_size = {1'b0, lowest_pair[2], 1'b0, lowest_pair[1], 1'b0, lowest_pair[0]};
 
-  wire group_full = (count_reg == LAST_SLOT);
+  // A sparse sub-block is one aligned 2x2 square of the Z order, so it
+  // also ends where the square does, on a tile or on a gap
+  wire square_end = (code_reg[1:0] == 2'b11);
+  wire group_full = (SPARSE != 0) ? square_end : (count_reg == LAST_SLOT);
+  wire gap_end = (SPARSE != 0) & square_end & (count_reg != 4'd0);
   wire region_end = (taken_reg + 1'b1 == area_reg);
   wire scan_end = (taken_reg == area_reg);
   wire emit = (state_reg == ST_EMIT) & push_ready & ~halt;
@@ -159,6 +166,10 @@ module sk_seq_walk (
   wire [SK_NKB_W-1:0] nkb_first = first_kgroup_last ? cfg_kb[SK_NKB_W-1:0] : cfg_nkb;
 
   assign zw_ready = (state_reg == ST_REGION) & ~halt;
+
+  // The sparse build walks every region once per k-group
+  assign kgroup_restart = (SPARSE != 0) & (state_reg == ST_REGION) & ~halt & ~zw_valid & zw_done &
+      ~last_kgroup_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -182,6 +193,8 @@ module sk_seq_walk (
             state_reg <= ST_SCAN;
             code_reg  <= {CODE_W{1'b0}};
             taken_reg <= {AREA_W{1'b0}};
+          end else if (kgroup_restart) begin
+            wt_seq_reg <= wt_seq_reg + 1'b1;
           end else if (zw_done) begin
             state_reg <= ST_IDLE;
             done_reg  <= 1'b1;
@@ -194,6 +207,9 @@ module sk_seq_walk (
             taken_reg <= taken_reg + 1'b1;
             count_reg <= count_reg + 1'b1;
             if (group_full | region_end) state_reg <= ST_EMIT;
+          end else if (gap_end) begin
+            code_reg  <= code_reg + 1'b1;
+            state_reg <= ST_EMIT;
           end else begin
             code_reg <= code_reg + jump_size;
           end
@@ -204,10 +220,10 @@ module sk_seq_walk (
             count_reg <= 4'd0;
             if (~scan_end) begin
               state_reg <= ST_SCAN;
-            end else if (last_kgroup_reg) begin
+            end else if ((SPARSE != 0) | last_kgroup_reg) begin
               state_reg   <= ST_REGION;
               act_seq_reg <= act_seq_reg + 1'b1;
-              if (~one_kgroup) wt_seq_reg <= wt_seq_reg + 1'b1;
+              if ((SPARSE == 0) & ~one_kgroup) wt_seq_reg <= wt_seq_reg + 1'b1;
             end else begin
               state_reg  <= ST_SCAN;
               code_reg   <= {CODE_W{1'b0}};
@@ -227,16 +243,25 @@ module sk_seq_walk (
   // Region, k-group and slot registers
   always @(posedge clk) begin
     if ((state_reg == ST_REGION) & zw_valid & ~halt) begin
-      ty0_reg         <= zw_ty0;
-      tx0_reg         <= zw_tx0;
-      th_reg          <= zw_th;
-      tw_reg          <= zw_tw;
-      area_reg        <= zw_th * zw_tw;
+      ty0_reg  <= zw_ty0;
+      tx0_reg  <= zw_tx0;
+      th_reg   <= zw_th;
+      tw_reg   <= zw_tw;
+      area_reg <= zw_th * zw_tw;
+    end
+  end
+
+  // Dense: k-groups inside a region. Sparse: k-groups outermost.
+  wire kgroup_first = (SPARSE != 0) ? start : ((state_reg == ST_REGION) & zw_valid & ~halt);
+  wire kgroup_next = (SPARSE != 0) ? kgroup_restart : (emit & scan_end & ~last_kgroup_reg);
+
+  always @(posedge clk) begin
+    if (kgroup_first) begin
       kb0_reg         <= {SK_KB_W{1'b0}};
       kb_left_reg     <= cfg_kb;
       nkb_reg         <= nkb_first;
       last_kgroup_reg <= first_kgroup_last;
-    end else if (emit & scan_end & ~last_kgroup_reg) begin
+    end else if (kgroup_next) begin
       kb0_reg         <= kb0_reg + cfg_nkb_wide;
       kb_left_reg     <= kb_left_next;
       nkb_reg         <= nkb_next;
@@ -264,8 +289,8 @@ module sk_seq_walk (
   assign push_nkb      = nkb_reg;
   assign push_act_seq  = act_seq_reg;
   assign push_wt_seq   = wt_seq_reg;
-  assign push_wt_last  = scan_end & ~one_kgroup;
-  assign push_act_last = scan_end & last_kgroup_reg;
+  assign push_wt_last  = scan_end & ~one_kgroup & ((SPARSE == 0) | zw_done);
+  assign push_act_last = scan_end & ((SPARSE != 0) | last_kgroup_reg);
   assign done          = done_reg;
 
 endmodule

@@ -9,9 +9,7 @@ VERILATOR ?= verilator
 VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-PINMISSING \
              --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
 
-# A testbench instance that leaves a port out fails the build. tb_seq still
-# leaves five weight fill outputs out and only warns (known issue
-# tb_seq_pins).
+# A testbench instance that leaves a port out fails the build.
 PIN_CHECK := -Werror-PINMISSING
 
 # Seeds, by readable name
@@ -19,9 +17,13 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank xform cluster out seq
+.PHONY: all secded spad_bank xform cluster out seq seq_sparse
 
-all: secded spad_bank xform cluster out seq
+all: secded spad_bank xform cluster out seq seq_sparse
+
+SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
+             rtl/sk_seq_chunk.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq.v \
+             rtl/chk/sk_seq_chk.sv rtl/chk/sk_seq_order_chk.sv +incdir+dv/unit/seq dv/unit/seq/tb_seq.sv
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -63,9 +65,13 @@ out:
 	$(call run_unit,$(BUILD)/dma_wr/Vtb_dma_wr +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/dma_wr/oak)
 
 seq:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) --top-module tb_seq -Mdir $(BUILD)/seq \
-	  rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
-	  rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq.v rtl/chk/sk_seq_chk.sv rtl/chk/sk_seq_order_chk.sv \
-	  dv/unit/seq/tb_seq.sv
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_seq -Mdir $(BUILD)/seq \
+	  $(SEQ_FILES)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq/oak)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq/pine)
+
+seq_sparse:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) -GSPARSE=1 --top-module tb_seq \
+	  -Mdir $(BUILD)/seq_sparse $(SEQ_FILES)
+	$(call run_unit,$(BUILD)/seq_sparse/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq_sparse/oak)
+	$(call run_unit,$(BUILD)/seq_sparse/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq_sparse/pine)

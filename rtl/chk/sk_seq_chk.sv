@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_seq_chk.sv : sequencer handshake and pass pipeline assertions
 // ---------------------------------------------------------------------------
-module sk_seq_chk (
+module sk_seq_chk #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     job_valid,
@@ -80,6 +82,26 @@ module sk_seq_chk (
     cl_err_valid,
     out_err_valid,
     lost_valid,
+    seq_lost_valid,
+    chunk_lost,
+    load_lost,
+    sd_valid,
+    sd_ready,
+    sd_first,
+    sd_again,
+    sd_kb0,
+    sd_nkb,
+    sd_done,
+    sw_valid,
+    sw_ready,
+    sw_first,
+    sw_last,
+    sw_chunk,
+    sw_ntiles,
+    sw_v_half,
+    sw_acc_half,
+    sw_pass,
+    sw_done,
     lost_drain,
     commit,
     recovering,
@@ -181,6 +203,26 @@ module sk_seq_chk (
   input logic rewind;
   input logic refetch;
   input logic lost_valid;
+  input logic seq_lost_valid;
+  input logic chunk_lost;
+  input logic load_lost;
+  input logic sd_valid;
+  input logic sd_ready;
+  input logic sd_first;
+  input logic sd_again;
+  input logic [SK_KB_W-1:0] sd_kb0;
+  input logic [SK_NKB_W-1:0] sd_nkb;
+  input logic sd_done;
+  input logic sw_valid;
+  input logic sw_ready;
+  input logic sw_first;
+  input logic sw_last;
+  input logic [SK_CHUNK_W-1:0] sw_chunk;
+  input logic [2:0] sw_ntiles;
+  input logic sw_v_half;
+  input logic sw_acc_half;
+  input logic [SK_PASS_W-1:0] sw_pass;
+  input logic sw_done;
   input logic lost_drain;
 
   // =========================================================================
@@ -192,7 +234,7 @@ module sk_seq_chk (
   wire vf_hs = vf_valid && vf_ready;
   wire dr_hs = dr_valid && dr_ready;
   wire wo_hs = wo_valid && wo_ready;
-  wire fault_seen = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || lost_valid;
+  wire fault_seen = sp_err_valid || xf_err_valid || cl_err_valid || out_err_valid || seq_lost_valid;
 
   logic job_active;
   logic stopped;
@@ -528,11 +570,69 @@ module sk_seq_chk (
   assert property (@(posedge clk) disable iff (rst) cl_in_first || cl_in_last |-> cl_in_valid);
 
   a_busy_pulse :
-  assert property (@(posedge clk) disable iff (rst) busy_pulse == cl_in_valid);
+  assert property (@(posedge clk) disable iff (rst) SPARSE != 0 || busy_pulse == cl_in_valid);
+
+  // =========================================================================
+  // Sparse build: decoder loads and chunk commands
+  // =========================================================================
+  wire  sd_hs = sd_valid && sd_ready;
+  wire  sw_hs = sw_valid && sw_ready;
+  logic sd_open;
+  logic sw_open;
+
+  always_ff @(posedge clk) begin
+    if (rst || job_hs) begin
+      sd_open <= 1'b0;
+      sw_open <= 1'b0;
+    end else begin
+      if (sd_hs) sd_open <= 1'b1;
+      else if (sd_done || load_lost || dma_stop) sd_open <= 1'b0;
+      if (sw_hs) sw_open <= 1'b1;
+      else if (sw_done || chunk_lost) sw_open <= 1'b0;
+    end
+  end
+
+  // A load is withdrawn when a stop or a recovery begins, a chunk command
+  // waits to be taken
+  a_sd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    sd_valid && !sd_ready |=> sd_valid || dma_stop || recovering || load_lost);
+
+  a_sd_stable :
+  assert property (@(posedge clk) disable iff (rst) sd_valid && !sd_ready |=> !sd_valid || $stable(
+      {sd_first, sd_again, sd_kb0, sd_nkb}
+  ));
+
+  a_sw_hold :
+  assert property (@(posedge clk) disable iff (rst) sw_valid && !sw_ready |=> sw_valid && $stable(
+      {sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half, sw_acc_half, sw_pass}
+  ));
+
+  a_sd_one :
+  assert property (@(posedge clk) disable iff (rst) sd_hs |-> !sd_open);
+
+  a_sw_one :
+  assert property (@(posedge clk) disable iff (rst) sw_hs |-> !sw_open);
+
+  a_sw_fields :
+  assert property (@(posedge clk) disable iff (rst)
+    sw_valid |-> sw_ntiles != 3'd0 && sw_ntiles <= SK_SP_SLOTS[2:0] && sw_acc_half == sw_pass[0] &&
+      (!sw_first || sw_chunk == '0));
+
+  a_sparse_quiet :
+  assert property (@(posedge clk) disable iff (rst) rewind |-> !sw_valid && !sw_open);
+
+  a_sparse_stop :
+  assert property (@(posedge clk) disable iff (rst) dma_stop |-> !sd_valid && !$rose(sw_valid));
+
+  a_dense_quiet :
+  assert property (@(posedge clk) disable iff (rst) SPARSE != 0 || (!sd_valid && !sw_valid));
 
 endmodule
 
-bind sk_seq sk_seq_chk u_seq_chk (
+bind sk_seq sk_seq_chk #(
+    .SPARSE(SPARSE)
+) u_seq_chk (
     .clk           (clk),
     .rst           (rst),
     .job_valid     (job_valid),
@@ -611,6 +711,26 @@ bind sk_seq sk_seq_chk u_seq_chk (
     .cl_err_valid  (cl_err_valid),
     .out_err_valid (out_err_valid),
     .lost_valid    (lost_valid),
+    .seq_lost_valid(seq_lost_valid),
+    .chunk_lost    (chunk_lost),
+    .load_lost     (load_lost),
+    .sd_valid      (sd_valid),
+    .sd_ready      (sd_ready),
+    .sd_first      (sd_first),
+    .sd_again      (sd_again),
+    .sd_kb0        (sd_kb0),
+    .sd_nkb        (sd_nkb),
+    .sd_done       (sd_done),
+    .sw_valid      (sw_valid),
+    .sw_ready      (sw_ready),
+    .sw_first      (sw_first),
+    .sw_last       (sw_last),
+    .sw_chunk      (sw_chunk),
+    .sw_ntiles     (sw_ntiles),
+    .sw_v_half     (sw_v_half),
+    .sw_acc_half   (sw_acc_half),
+    .sw_pass       (sw_pass),
+    .sw_done       (sw_done),
     .lost_drain    (lost_drain),
     .commit        (pass_commit),
     .recovering    (recovering),

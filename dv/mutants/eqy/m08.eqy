@@ -7,14 +7,14 @@
 # held valid bits. The nets between the held pass tag and the log tile
 # registers are unmatched too, because they differ while the tile is masked.
 [gold]
-read_slang +incdir+gold/rtl gold/rtl/sk_seq_cfg.v gold/rtl/sk_seq_walk.v gold/rtl/sk_seq_zwalk.v gold/rtl/sk_seq_fill.v gold/rtl/sk_seq_pass.v gold/rtl/sk_seq_issue.v gold/rtl/sk_seq_log.v gold/rtl/sk_seq_retry.v gold/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_retry
+read_slang +incdir+gold/rtl gold/rtl/sk_seq_cfg.v gold/rtl/sk_seq_walk.v gold/rtl/sk_seq_zwalk.v gold/rtl/sk_seq_fill.v gold/rtl/sk_seq_pass.v gold/rtl/sk_seq_issue.v gold/rtl/sk_seq_chunk.v gold/rtl/sk_seq_log.v gold/rtl/sk_seq_retry.v gold/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_chunk --blackboxed-module sk_seq_retry
 prep -top sk_seq
 memory_map
 opt_clean
 setattr -set init 6'b000000 w:u_log.held_valid_reg
 
 [gate]
-read_slang +incdir+gate/rtl gate/rtl/sk_seq_cfg.v gate/rtl/sk_seq_walk.v gate/rtl/sk_seq_zwalk.v gate/rtl/sk_seq_fill.v gate/rtl/sk_seq_pass.v gate/rtl/sk_seq_issue.v gate/rtl/sk_seq_log.v gate/rtl/sk_seq_retry.v gate/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_retry
+read_slang +incdir+gate/rtl gate/rtl/sk_seq_cfg.v gate/rtl/sk_seq_walk.v gate/rtl/sk_seq_zwalk.v gate/rtl/sk_seq_fill.v gate/rtl/sk_seq_pass.v gate/rtl/sk_seq_issue.v gate/rtl/sk_seq_chunk.v gate/rtl/sk_seq_log.v gate/rtl/sk_seq_retry.v gate/rtl/sk_seq.v --top sk_seq --blackboxed-module sk_seq_cfg --blackboxed-module sk_seq_walk --blackboxed-module sk_seq_fill --blackboxed-module sk_seq_issue --blackboxed-module sk_seq_chunk --blackboxed-module sk_seq_retry
 prep -top sk_seq
 memory_map
 opt_clean

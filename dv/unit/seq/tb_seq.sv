@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // tb_seq.sv : sequencer retry and stop unit testbench
 // ---------------------------------------------------------------------------
-module tb_seq;
+module tb_seq #(
+    parameter int SPARSE = 0
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "sk_defs.vh"
@@ -124,8 +126,38 @@ module tb_seq;
   logic [SK_KIND_W-1:0] out_err_kind;
   logic [SK_SLOT_W-1:0] out_err_slot;
   logic [         31:0] out_err_syndrome;
+  wire                  wf_half;
+  wire  [  SK_KB_W-1:0] wf_kb0;
+  wire  [ SK_NKB_W-1:0] wf_nkb;
+  wire  [  SK_CB_W-1:0] wf_cb0;
+  wire  [ SK_NCB_W-1:0] wf_ncb;
+  wire                  wf_rows;
+  wire                  wf_par;
+  wire  [ SK_WT_AW-1:0] wf_row0;
+  wire                  sd_valid;
+  logic                 sd_ready;
+  wire                  sd_first;
+  wire                  sd_again;
+  wire  [  SK_KB_W-1:0] sd_kb0;
+  wire  [ SK_NKB_W-1:0] sd_nkb;
+  logic                 sd_done;
+  logic                 sd_err;
+  wire                  sw_valid;
+  logic                 sw_ready;
+  wire                  sw_first;
+  wire                  sw_last;
+  wire  [SK_CHUNK_W-1:0] sw_chunk;
+  wire  [          2:0] sw_ntiles;
+  wire                  sw_v_half;
+  wire                  sw_acc_half;
+  wire  [SK_PASS_W-1:0] sw_pass;
+  logic                 sw_done;
+  logic [SK_PASS_W-1:0] cl_rd_pass;
+  logic                 sp_pass_done;
 
-  sk_seq dut (
+  sk_seq #(
+      .SPARSE(SPARSE)
+  ) dut (
       .clk               (clk),
       .rst               (rst),
       .job_valid         (job_valid),
@@ -175,9 +207,14 @@ module tb_seq;
       .af_done           (af_done),
       .wf_valid          (wf_valid),
       .wf_ready          (wf_ready),
-      .wf_half           (),
-      .wf_kb0            (),
-      .wf_nkb            (),
+      .wf_half           (wf_half),
+      .wf_kb0            (wf_kb0),
+      .wf_nkb            (wf_nkb),
+      .wf_cb0            (wf_cb0),
+      .wf_ncb            (wf_ncb),
+      .wf_rows           (wf_rows),
+      .wf_par            (wf_par),
+      .wf_row0           (wf_row0),
       .wf_done           (wf_done),
       .wo_valid          (wo_valid),
       .wo_ready          (wo_ready),
@@ -258,7 +295,26 @@ module tb_seq;
       .out_err_src       (out_err_src),
       .out_err_kind      (out_err_kind),
       .out_err_slot      (out_err_slot),
-      .out_err_syndrome  (out_err_syndrome)
+      .out_err_syndrome  (out_err_syndrome),
+      .sd_valid          (sd_valid),
+      .sd_ready          (sd_ready),
+      .sd_first          (sd_first),
+      .sd_again          (sd_again),
+      .sd_kb0            (sd_kb0),
+      .sd_nkb            (sd_nkb),
+      .sd_done           (sd_done),
+      .sd_err            (sd_err),
+      .sw_valid          (sw_valid),
+      .sw_ready          (sw_ready),
+      .sw_first          (sw_first),
+      .sw_last           (sw_last),
+      .sw_chunk          (sw_chunk),
+      .sw_ntiles         (sw_ntiles),
+      .sw_v_half         (sw_v_half),
+      .sw_acc_half       (sw_acc_half),
+      .sw_pass           (sw_pass),
+      .sw_done           (sw_done),
+      .cl_rd_pass        (cl_rd_pass)
   );
 
   // ===========================================================================
@@ -659,7 +715,7 @@ module tb_seq;
       cl_pass_done <= 1'b0;
     end else begin
       last_pipe    <= {last_pipe[CL_LAT-1:1], cl_in_valid && cl_in_last};
-      cl_pass_done <= last_pipe[CL_LAT-1];
+      cl_pass_done <= (SPARSE != 0) ? sp_pass_done : last_pipe[CL_LAT-1];
     end
   end
 
@@ -729,7 +785,7 @@ module tb_seq;
   endtask
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || SPARSE != 0) begin
       job_on     <= 1'b0;
       done_count <= 0;
     end else begin
@@ -921,6 +977,7 @@ module tb_seq;
     cl_acc_pass      <= '0;
     xf_act_slot      <= '0;
     cl_err_pass      <= '0;
+    cl_rd_pass       <= '0;
   endtask
 
   task automatic start_job(int h, int w, int op, int c, int k);
@@ -1493,6 +1550,8 @@ module tb_seq;
     $display("timeout: ended %0d cycles after the timeout, idle after %0d", ended, cycle - t0);
   endtask
 
+  `include "tb_seq_sparse.svh"
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -1514,6 +1573,13 @@ module tb_seq;
     repeat (8) @(negedge clk);
     rst <= 1'b0;
     repeat (4) @(negedge clk);
+
+    if (SPARSE != 0) begin
+      run_sparse();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
+      $finish;
+    end
 
     run_clean("clean_small", 12, 12, 1, 8, 16);
     run_clean("clean_regions", 18, 18, 1, 16, 72);
