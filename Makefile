@@ -10,7 +10,9 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 
 DENSE_F    := rtl/sk_dense.f
+SPARSE_F   := rtl/sk_sparse.f
 RTL        := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(DENSE_F))
+RTL_SPARSE := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SPARSE_F))
 CHECKERS   := $(wildcard rtl/chk/*.sv)
 VL_ROOT    := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 
@@ -19,11 +21,15 @@ VL_ROOT    := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 # ---------------------------------------------------------------------------
 TB_TOP     := sk_tb_top
 TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/tb/sk_tb.f
-TB_C       := dv/tb/sk_regs_dpi.c dv/tb/sk_vpi_flip.c dv/model/sk_model.c dv/model/sk_model_dpi.c
+TB_VPI_C   := dv/tb/sk_vpi_flip.c dv/tb/sk_vpi_ram.c
+TB_C       := dv/tb/sk_regs_dpi.c $(TB_VPI_C) dv/model/sk_model.c dv/model/sk_model_dpi.c
 TB_VLT     := dv/tb/sk_campaign.vlt
 MODEL_C    := dv/model/sk_model.c dv/model/sk_model_dpi.c
 TB_DIR     := $(BUILD)/tb_dense
 TB_BIN     := $(TB_DIR)/V$(TB_TOP)
+TB_SP_DIR  := $(BUILD)/tb_sparse
+TB_SP_BIN  := $(TB_SP_DIR)/V$(TB_TOP)
+TB_SP_VLT  := dv/tb/sk_sparse.vlt
 VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
 
@@ -39,16 +45,22 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               conv1_random conv1_clean conv1_limits conv1_retry conv1_rate \
               fault_campaign conv1_campaign
 
-.PHONY: all lint elab test test-unit test-model test-top formal clean
+# Top-level tests of the sparse build
+TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
+                    sparse_format sparse_retry sparse_reset sparse_target
+
+.PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse formal clean
 
 all: lint elab test
 
 # ---------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on the dense build
+# Lint: Verilator -Wall and slang on each build
 # ---------------------------------------------------------------------------
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(DENSE_F) --top-module sk_top
 	$(SLANG) -f $(DENSE_F) --top sk_top -q
+	$(VERILATOR) --lint-only -Wall -f $(SPARSE_F) --top-module sk_top -GSPARSE=1
+	$(SLANG) -f $(SPARSE_F) --top sk_top -GSPARSE=1 -q
 
 # ---------------------------------------------------------------------------
 # Elaboration: latches, combinational loops, undriven and multiply driven nets
@@ -71,10 +83,32 @@ test-unit:
 $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	mkdir -p $(TB_DIR)
 	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
-	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f dv/tb/sk_vpi_flip.c $(MODEL_C) -o V$(TB_TOP)
+	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) $(MODEL_C) -o V$(TB_TOP)
 
-test-top: $(TB_BIN)
+# The sparse testbench makes the RAM wrappers visible to VPI, where its RAM
+# deposits find the sparse scratchpad's RAMs
+$(TB_SP_BIN): $(RTL_SPARSE) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(TB_SP_VLT) $(SPARSE_F)
+	mkdir -p $(TB_SP_DIR)
+	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_SP_DIR) --top-module $(TB_TOP) -GSPARSE=1 \
+	  $(TB_VLT) $(TB_SP_VLT) -f $(SPARSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) \
+	  $(MODEL_C) -o V$(TB_TOP)
+
+test-top: test-top-dense test-top-sparse
+
+test-top-dense: $(TB_BIN)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
+
+# sparse_target compares with the dense build's cycles of the same layer,
+# which dense_target measures on its first seed
+DENSE_FIGURE := $(BUILD)/logs/dense_target.juniper.log
+
+$(DENSE_FIGURE): $(TB_BIN)
+	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs dense_target
+
+test-top-sparse: $(TB_SP_BIN) $(DENSE_FIGURE)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_SP_BIN) --log-dir $(BUILD)/logs_sparse \
+	  --plusarg DENSE_CYCLES=$$(sed -n 's/^MEASURE dense_target job cycles \([0-9]*\),.*/\1/p' $(DENSE_FIGURE)) \
+	  $(TOP_TESTS_SPARSE)
 
 clean:
 	rm -rf $(BUILD)

@@ -30,8 +30,9 @@ The findings are listed below.
      - Guest scheme: array r also computes blocks of position r - 1, marked per
        block in the weight stream. Software balances the arrays to within one
        block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
-     - Sparse target on randomly placed zero blocks, several seeds. Not built
-       yet (sparse build).
+     - ``sparse_target`` runs the target layer with 410 of 1,024 blocks
+       stored at random places on three seeds and fails above 0.5 of the
+       dense cycles. It is written and waits for the sparse build.
    * - DR-2
      - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
        oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
@@ -123,9 +124,10 @@ The findings are listed below.
        on the input transform's read requests, V writes and fill command:
        ``detect_acc_tag`` and ``detect_xform_addr`` flip each of them and
        check the report, the rerun and exact output. ``fault_campaign``
-       flips the accumulate-stage address and tag registers. The sparse
-       block lists are not built yet, and the drain's own addresses carry no
-       parity (listed as a known issue).
+       flips the accumulate-stage address and tag registers. ``sparse_retry``
+       puts a double error in a block list word, and waits for the sparse
+       build. The drain's own addresses carry no parity (listed as a known
+       issue).
    * - DR-10
      - Double error in the activation RAM on the target layer. Refetching the
        whole region or k-group costs far more than a tile.
@@ -151,7 +153,9 @@ The findings are listed below.
      - Low
      - The descriptor carries a weight format, and a build that lacks the
        format fails the job as invalid.
-     - ``desc_errors`` top-level test (dense build with WFMT 1).
+     - ``desc_errors`` top-level test (dense build with WFMT 1), and
+       ``sparse_wfmt`` on both builds (a 3x3 descriptor with the other
+       build's format and a 1x1 descriptor with WFMT 1).
    * - DR-13
      - C = 192, so a pass has three chunks and V halves are reused. A lane
        error in chunk 2 restarts accumulate with the held V half, which now

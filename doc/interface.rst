@@ -472,10 +472,10 @@ with C above 512 fits only when it is sparse enough.
 
 The decoder checks the streams of a k-group as it loads them, before any pass
 of that k-group runs. A stream that breaks one of the rules below stops the job
-as in section 6.4. The status is 0x07, BAD_WEIGHTS, which adds to the codes of
-section 6.2. No output of the failing k-group or of a later one is written, and
-outputs of earlier k-groups are either written correctly or not at all. The
-error is not logged and ERR_ADDR does not change.
+as in section 6.4. The status is 0x07, BAD_WEIGHTS (section 6.2). No output
+of the failing k-group or of a later one is written, and outputs of earlier
+k-groups are either written correctly or not at all. The error is not logged
+and ERR_ADDR does not change.
 
 The format errors are listed below.
 
@@ -527,6 +527,7 @@ Code    Name                 Meaning
 0x04    BAD_ALIGN            Descriptor check 4
 0x05    BAD_STRIDE           Descriptor check 5
 0x06    UNSUPPORTED          Descriptor check 6
+0x07    BAD_WEIGHTS          A sparse weight stream breaks a rule of section 5.4
 0x10    DESC_BUS_ERROR       The descriptor read returned SLVERR or DECERR
 0x11    BUS_SLVERR           A data read or write returned SLVERR
 0x12    BUS_DECERR           A data read or write returned DECERR
@@ -560,6 +561,7 @@ Source  Meaning                           Kind    Meaning
 24      Bus
 25      Accumulate address and tags
 26      Sequencer progress check
+27      Block list RAM (sparse build)
 ======  ================================  ======  ==============================
 
 Kind 7 reports a check on the registers that route data, or on the progress

@@ -84,8 +84,8 @@ test_model.py, sparse layer            Every 3x3 case in ``dv/tests/cases``,
 =====================================  ===============================================
 
 The sparse tests check the model and the format of the interface
-specification, section 5.4. The sparse build itself is not built, so no
-top-level test runs a sparse stream yet.
+specification, section 5.4. The top-level tests of the sparse build are in
+section 2.7.
 
 2.2 Unit testbenches
 --------------------
@@ -823,6 +823,78 @@ repeat and the progress check were added. After them, the order task was run
 again and passed at depth 40 (24 minutes on a shared machine); the other
 tasks were not run again.
 
+2.7 Sparse build
+----------------
+
+The sparse build has its own testbench binary, built from ``rtl/sk_sparse.f``
+with ``SPARSE=1`` (``make test-top-sparse``, which ``make test-top`` runs after
+the dense tests). Its jobs take sparse 3x3 weights packed by the model
+(``sk_model_sparse_pack``) with the model's balanced GUEST marks
+(``sk_model_sparse_mark``), and the scoreboard compares each output with
+``sk_model_sparse_layer``. A 1x1 job takes dense int8 weights with WFMT 0 and
+is compared with the dense model. The write-once check runs on every job.
+regs_reset and desc_errors run on this build as well, with the BUILD value and
+the weight formats of the sparse build.
+
+The sparse tests are listed below.
+
+=====================================  ===============================================
+Test                                   Checks
+=====================================  ===============================================
+sparse_random                          Rings of random 3x3 layers (H and W 3 to 40, C
+                                       1 to 200, K 1 to 72, pad 0 and 1, 5 to 95% of
+                                       blocks stored, strides with slack), one in four
+                                       with transformed int8 filters and the rest
+                                       with random 12-bit U, several k-groups and
+                                       chunks, against the model
+sparse_dense_equal                     U = (2G) g (2G)^T of random filters, once with
+                                       every block stored and once with the zero
+                                       blocks left out: output equal to the direct
+                                       convolution and to the sparse model
+sparse_conv1                           1x1 layers with C up to 200 and K up to 72
+                                       (several chunks and k-groups) against the
+                                       dense model; also runs on the dense build
+sparse_format                          The three stream errors, each in the second
+                                       k-group: status 0x07 and HALTED, nothing of
+                                       the failing k-group or later written, the
+                                       first k-group written correctly or not at
+                                       all, no log entry, ERR_ADDR unchanged, then a
+                                       good job (the model must report the same
+                                       error)
+sparse_wfmt                            A 3x3 descriptor with the other build's format
+                                       and a 1x1 descriptor with WFMT 1 fail with
+                                       BAD_FORMAT and move no data, then a 3x3 and a
+                                       1x1 job run (DR-12); also runs on the dense
+                                       build
+sparse_target                          The 56x56x64 to 64 layer, pad 1, with 410 of
+                                       1,024 blocks stored at random places and no
+                                       quota per position, memory latency 40 cycles:
+                                       exact output, job cycles at most 0.5 of the
+                                       dense build's (DR-1), and the same blocks with
+                                       every GUEST bit clear for information
+sparse_retry                           A double error in a block list word, in a
+                                       weight bank word and in a guest V word, and a
+                                       partial sum flip in array 5, one per job of 16
+                                       passes: each logged with its source and kind,
+                                       OK, exact and written once
+sparse_reset                           A reset with a sparse job's reads in flight and
+                                       one with its writes in flight, an access in the
+                                       first cycle after each, the reset state, then a
+                                       sparse job to its end
+=====================================  ===============================================
+
+The dense figure of sparse_target is the job cycle count that dense_target
+prints on its first seed, which the Makefile passes as ``+DENSE_CYCLES``.
+sparse_target fails when the figure is missing. sparse_retry finds the sparse
+scratchpad's RAMs through VPI by depth and word width, and the guest V RAMs by
+the word ``guest`` in their path (``+GUEST_V=`` names another), so it depends
+on no instance name of the sparse scratchpad. It fails when no RAM of the
+shape is found. The double errors are placed once the first output burst has
+been accepted, when every block list and weight bank word of the single
+k-group is read again by every later pass. Word 0 of every guest V RAM is
+flipped once word 0 of the first has been written after that, so the array
+that next reads a guest word of cb 0 and tile 0 finds the error.
+
 3 Planned tests
 ===============
 
@@ -844,6 +916,4 @@ retry_bound (DR-16)                    Three single transients in three passes i
 sparse_recovery_cost (DR-8)            One transient per stage on the sparse target
                                        layer, added cycles against two passes plus a
                                        refetch
-sparse_target (DR-1)                   Sparse build, 60% zero blocks at random places,
-                                       at most 0.5 of dense cycles
 =====================================  ===============================================

@@ -67,6 +67,14 @@ SEEDS = {
     "conv1_retry": [("teasel", 349), ("burdock", 353)],
     "conv1_campaign": [("bracken", 359)],
     "conv1_rate": [("yarrow", 367)],
+    "sparse_random": [("spruce", 401), ("yew", 409), ("holly", 419), ("sloe", 421)],
+    "sparse_dense_equal": [("bilberry", 431), ("cowberry", 433)],
+    "sparse_conv1": [("nettle", 439), ("thistle", 443)],
+    "sparse_format": [("quince", 449), ("medlar", 457)],
+    "sparse_wfmt": [("damson", 461)],
+    "sparse_target": [("larkspur", 463), ("foxglove", 467), ("campion", 479)],
+    "sparse_retry": [("bramble", 487), ("briar", 491)],
+    "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -90,6 +98,8 @@ def main():
     parser.add_argument("--log-dir", required=True)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="NAME=VALUE passed to every run as +NAME=VALUE")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -110,7 +120,7 @@ def main():
         start = time.time()
         cmd = [args.bin, f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
                "+verilator+error+limit+1000", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"]
+               f"+verilator+seed+{seed}"] + [f"+{arg}" for arg in args.plusarg]
         try:
             proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                   timeout=args.timeout, text=True)

@@ -78,6 +78,7 @@
 #define SK_RESULT_BAD_ALIGN        0x04u
 #define SK_RESULT_BAD_STRIDE       0x05u
 #define SK_RESULT_UNSUPPORTED      0x06u
+#define SK_RESULT_BAD_WEIGHTS      0x07u
 #define SK_RESULT_DESC_BUS_ERROR   0x10u
 #define SK_RESULT_BUS_SLVERR       0x11u
 #define SK_RESULT_BUS_DECERR       0x12u

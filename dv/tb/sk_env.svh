@@ -70,10 +70,11 @@ class sk_env;
                      ));
   endtask
 
-  // BUILD as given by the register fields: formats, operations 0, 1 and 2,
+  // BUILD as given by the register fields: formats (the sparse build runs
+  // dense 1x1 layers too), operations 0, 1 and 2,
   // 2^10 activation words, 2^9 weight rows, 16 arrays
   function int unsigned expected_build();
-    bit [3:0] formats = sparse ? 4'h2 : 4'h1;
+    bit [3:0] formats = sparse ? 4'h3 : 4'h1;
     return {8'd16, 8'd9, 8'd10, 4'h7, formats};
   endfunction
 
@@ -81,7 +82,7 @@ class sk_env;
   // Layers in memory
   // -------------------------------------------------------------------------
   function void load(sk_layer layer);
-    layer.wfmt = sparse ? sk_reg::wfmt_sparse : sk_reg::wfmt_dense;
+    layer.wfmt = (sparse && layer.op != 2) ? sk_reg::wfmt_sparse : sk_reg::wfmt_dense;
     layer.place(map);
 
     // input tensor, with junk in the stride slack

@@ -28,6 +28,9 @@ class sk_layer;
 
   string                  name;
   int unsigned            wfmt;
+
+  // Accumulator spread against dense int8 weights, for the requantization
+  real                    spread             = 1.0;
   longint unsigned        max_work           = 2_000_000;
 
   // Whole-space draws replace the size classes when wide is set, and
@@ -340,7 +343,7 @@ class sk_layer;
   endfunction
 
   // [kb][cb][ci][co][r][s], zero outside C and K
-  function void fill_weights();
+  virtual function void fill_weights();
     int unsigned block_bytes = sk_reg::dense3_block_bytes;
     int unsigned taps = 9;
 
@@ -364,7 +367,7 @@ class sk_layer;
   // outputs land inside int8. One channel in 16 gets raw random values to
   // reach the saturation and extreme-shift cases.
   function void fill_params();
-    real         sigma = 5461.0 * $sqrt(((op == 2) ? 1.0 : 9.0) * c);
+    real         sigma = spread * 5461.0 * $sqrt(((op == 2) ? 1.0 : 9.0) * c);
     int unsigned stride = sk_reg::param_bytes;
 
     par = new[k * stride];

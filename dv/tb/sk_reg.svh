@@ -69,6 +69,7 @@ class sk_reg;
   static int unsigned result_bad_align;
   static int unsigned result_bad_stride;
   static int unsigned result_unsupported;
+  static int unsigned result_bad_weights;
   static int unsigned result_desc_bus_error;
 
   // descriptor
@@ -140,6 +141,7 @@ class sk_reg;
     result_bad_align      = get("SK_RESULT_BAD_ALIGN");
     result_bad_stride     = get("SK_RESULT_BAD_STRIDE");
     result_unsupported    = get("SK_RESULT_UNSUPPORTED");
+    result_bad_weights    = get("SK_RESULT_BAD_WEIGHTS");
     result_desc_bus_error = get("SK_RESULT_DESC_BUS_ERROR");
 
     desc_bytes            = get("SK_DESC_BYTES");

@@ -7,6 +7,7 @@ package sk_tb_pkg;
   `include "sk_reg.svh"
   `include "sk_mem_map.svh"
   `include "sk_layer.svh"
+  `include "sk_sparse_layer.svh"
   `include "sk_write_check.svh"
   `include "sk_axi_mem.svh"
   `include "sk_axil_drv.svh"

@@ -34,6 +34,7 @@ class sk_tests;
         if (!found) conv1_tests(name, found);
         if (!found) detect_tests(name, found);
         if (!found) hang_tests(name, found);
+        if (!found) sparse_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_campaign::dispatch(env, name, found);
         if (!found) sk_tests_layers::dispatch(this, name, found);
@@ -48,6 +49,7 @@ class sk_tests;
   `include "sk_tests_conv1.svh"
   `include "sk_tests_detect.svh"
   `include "sk_tests_hang.svh"
+  `include "sk_tests_sparse.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps
@@ -696,9 +698,10 @@ class sk_tests;
   // -------------------------------------------------------------------------
   // Starts a job, resets in the middle of the given traffic, offers an access
   // in the first cycle after rst_n rises and checks the reset state; 0 when
-  // the traffic never came
-  task reset_into(bit on_writes, output bit done);
-    sk_layer         victim = new(on_writes ? "victim_writes" : "victim_reads");
+  // the traffic never came. The victim is a random dense layer unless one is
+  // given.
+  task reset_into(bit on_writes, output bit done, input sk_layer given = null);
+    sk_layer         victim = given;
     longint unsigned start;
     longint unsigned bound;
     longint unsigned reads_before;
@@ -706,17 +709,20 @@ class sk_tests;
     bit              in_flight;
 
     done = 0;
-    victim.h_min = 12;
-    victim.h_max = 20;
-    victim.w_min = 12;
-    victim.w_max = 20;
-    victim.c_min = 16;
-    victim.c_max = 40;
-    victim.k_min = 16;
-    victim.k_max = 40;
-    if (!victim.randomize_job()) begin
-      sk_report::fail("reset_mid: layer randomization failed");
-      return;
+    if (victim == null) begin
+      victim       = new(on_writes ? "victim_writes" : "victim_reads");
+      victim.h_min = 12;
+      victim.h_max = 20;
+      victim.w_min = 12;
+      victim.w_max = 20;
+      victim.c_min = 16;
+      victim.c_max = 40;
+      victim.k_min = 16;
+      victim.k_max = 40;
+      if (!victim.randomize_job()) begin
+        sk_report::fail("reset_mid: layer randomization failed");
+        return;
+      end
     end
     env.load(victim);
     sk_report::note(victim.describe());

@@ -1447,6 +1447,7 @@
         '{"SK_RESULT_BAD_ALIGN", 0, 'h04, 0, 0},
         '{"SK_RESULT_BAD_STRIDE", 0, 'h05, 0, 0},
         '{"SK_RESULT_UNSUPPORTED", 0, 'h06, 0, 0},
+        '{"SK_RESULT_BAD_WEIGHTS", 0, 'h07, 0, 0},
         '{"SK_RESULT_DESC_BUS_ERROR", 0, 'h10, 0, 0},
         '{"SK_RESULT_BUS_SLVERR", 0, 'h11, 0, 0},
         '{"SK_RESULT_BUS_DECERR", 0, 'h12, 0, 0},

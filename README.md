@@ -103,7 +103,9 @@ Every known issue, missing feature and missed target is listed, with its
 reason, in `dv/known_issues.txt`. The sparse build is not built yet, so a
 descriptor with the sparse weight format fails as invalid (BAD_FORMAT). Its
 weight stream is specified (`doc/interface.rst`, section 5.4) and the
-reference model already computes sparse layers from it.
+reference model already computes sparse layers from it. Its top-level tests
+are written (`doc/test_plan.rst`, section 2.7), and `make lint` and
+`make test` fail on the sparse build until its RTL is in place.
 
 ## Running
 
@@ -120,9 +122,9 @@ its cache in `build/ccache`, which a clean clone starts empty.
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the dense build |
+| `lint` | Verilator `-Wall` and slang on the dense and the sparse build |
 | `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
-| `test` | Reference model against onnxruntime, unit tests, top-level tests (`JOBS` runs in parallel, all cores by default) |
+| `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants-ci` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test, with their tally. The 17 top-level rows share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
