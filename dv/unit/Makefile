@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# Makefile : unit testbenches of every unit that has its own
+# Makefile : unit testbenches
 # ---------------------------------------------------------------------------
 
 ROOT      := $(abspath ../..)
@@ -81,6 +81,7 @@ sparse_dec:
 	  -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec.f dv/model/sk_model.c dv/model/sk_model_dpi.c
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec/oak)
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/sparse_dec/pine)
+
 seq_sparse:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) -GSPARSE=1 --top-module tb_seq \
 	  -Mdir $(BUILD)/seq_sparse $(SEQ_FILES)
