@@ -190,13 +190,22 @@ dv/unit/sparse_dec                     Sparse decoder against streams packed by 
                                        sd_err and no run left; a stream ending
                                        exactly at 2^40, which loads; a flush at a
                                        random cycle of six loads followed by a clean
-                                       load. Every bank word and list entry is
+                                       load; a reset at a random cycle of four
+                                       loads, with every port idle in reset and the
+                                       next command raised in the first cycle after
+                                       it. Every bank word and list entry is
                                        checked against the testbench's own list
                                        built from U, written exactly once and never
                                        past sd_len, with sd_len and every
                                        (array, kb_local, guest) count. The memory
                                        model answers runs in order with random
-                                       latency, beat gaps and run backpressure
+                                       latency, beat gaps and run backpressure. A
+                                       second build (VIA_DMA) runs the same cases
+                                       through sk_dma to an AXI4 memory, with
+                                       random parameter fills of the weight client
+                                       in the same read slot, each checked against
+                                       the parameter table, and the flushes as
+                                       dma_stop
 =====================================  ===============================================
 
 2.3 Top-level tests

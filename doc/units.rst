@@ -29,7 +29,8 @@ Unit                         Module         Job
                                             accumulate stage
 7 Output unit                sk_out         Drain, A^T M A, post-processing,
                                             staging and its check
-8 Sparse weight decoder      sk_sparse_dec  Sparse build only (not yet built)
+8 Sparse weight decoder      sk_sparse_dec  Sparse build only: stream loads into the
+                                            weight banks and block lists
 ===========================  =============  =======================================
 
 2 Work decomposition

@@ -518,6 +518,6 @@ module sk_sparse_dec (
   assign sd_rd_valid   = req_valid_reg;
   assign sd_rd_addr    = {req_addr_reg, 5'd0};
   assign sd_rd_beats   = req_beats_reg;
-  assign sd_beat_ready = bq_count != BQ_DEPTH[2:0];
+  assign sd_beat_ready = !rst && bq_count != BQ_DEPTH[2:0];
 
 endmodule

@@ -233,9 +233,10 @@ module sk_sparse_dec_tab (
   wire [          SPAN_W-1:0] stream_beats = table_full + {kb_total_w[SPAN_W-2:0], 1'b0} +
       kb_total_w + {{(SPAN_W - 1) {1'b0}}, cfg_cb[2:0] != 3'd0};
 
+  integer n;
   always @(*) begin
-    for (i = 0; i < SK_NARR; i = i + 1) begin
-      over_array[i] = len_reg[i*LEN_W+:LEN_W] > SK_BLK_MAX[LEN_W-1:0];
+    for (n = 0; n < SK_NARR; n = n + 1) begin
+      over_array[n] = len_reg[n*LEN_W+:LEN_W] > SK_BLK_MAX[LEN_W-1:0];
     end
   end
 

@@ -75,3 +75,7 @@ sparse_dec:
 	  -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec.f dv/model/sk_model.c dv/model/sk_model_dpi.c
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec/oak)
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/sparse_dec/pine)
+	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -GVIA_DMA=1 \
+	  -Mdir $(BUILD)/sparse_dec_dma -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec_dma.f \
+	  dv/model/sk_model.c dv/model/sk_model_dpi.c
+	$(call run_unit,$(BUILD)/sparse_dec_dma/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec_dma/oak)

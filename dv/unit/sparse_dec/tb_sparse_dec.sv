@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // tb_sparse_dec.sv : sparse weight decoder testbench
 // ---------------------------------------------------------------------------
-module tb_sparse_dec;
+module tb_sparse_dec #(
+    parameter bit VIA_DMA = 1'b0
+);
 
   `include "sk_defs.vh"
 
@@ -30,6 +32,8 @@ module tb_sparse_dec;
   localparam int N_RANDOM = 40;
   localparam int N_CONV1 = 16;
   localparam longint ADDR_TOP = 64'd1 << 40;
+  localparam longint PAR_BASE = 64'd1 << 38;
+  localparam int PAR_BYTES = 1 << 16;
 
   // =========================================================================
   // Clock, reset and DUT
@@ -54,10 +58,10 @@ module tb_sparse_dec;
   wire sd_done;
   wire sd_err;
   wire sd_rd_valid;
-  logic sd_rd_ready = 1'b0;
+  logic sd_rd_ready;
   wire [SK_ADDR_W-1:0] sd_rd_addr;
   wire [15:0] sd_rd_beats;
-  logic sd_beat_valid = 1'b0;
+  logic sd_beat_valid;
   wire sd_beat_ready;
   logic [SK_AXI_DW-1:0] sd_beat_data;
   wire [SK_NARR-1:0] wb_wr_en;
@@ -125,11 +129,11 @@ module tb_sparse_dec;
   // Memory model: runs in order, random start latency and beat gaps
   // =========================================================================
   byte unsigned mem[longint];
+  byte unsigned pmem[longint];
   longint run_addr[$];
   int run_beats[$];
   int run_wait[$];
   int beat_no = 0;
-  int wait_left = 0;
   int ready_pct = 80;
   int gap_pct = 20;
   int max_latency = 30;
@@ -139,50 +143,364 @@ module tb_sparse_dec;
     logic [SK_AXI_DW-1:0] data;
     for (int i = 0; i < 32; i++) begin
       longint a = (addr + i) % ADDR_TOP;
-      data[i*8+:8] = mem.exists(a) ? mem[a] : 8'h00;
+      if (a >= PAR_BASE && a < PAR_BASE + PAR_BYTES) data[i*8+:8] = pmem[a];
+      else data[i*8+:8] = mem.exists(a) ? mem[a] : 8'h00;
     end
     return data;
   endfunction
 
   always @(posedge clk) begin
-    if (rst || flush) begin
-      run_addr.delete();
-      run_beats.delete();
-      run_wait.delete();
-      beat_no = 0;
-    end else begin
-      if (sd_rd_valid && sd_rd_ready) begin
-        if (sd_rd_addr[4:0] != 5'd0) fail($sformatf("run address %h not beat-aligned", sd_rd_addr));
-        if (sd_rd_beats == 16'd0) fail("run of zero beats");
-        run_addr.push_back(longint'(sd_rd_addr));
-        run_beats.push_back(int'(sd_rd_beats));
-        run_wait.push_back(pick(0, max_latency));
-        beats_asked += sd_rd_beats;
-      end
-      if (sd_beat_valid) begin
-        beat_no++;
-        if (beat_no == run_beats[0]) begin
-          void'(run_addr.pop_front());
-          void'(run_beats.pop_front());
-          void'(run_wait.pop_front());
+    if (!rst && sd_rd_valid && sd_rd_ready) beats_asked += sd_rd_beats;
+  end
+
+  generate
+    if (!VIA_DMA) begin : g_direct
+      always @(posedge clk) begin
+        if (rst || flush) begin
+          run_addr.delete();
+          run_beats.delete();
+          run_wait.delete();
           beat_no = 0;
+        end else begin
+          if (sd_rd_valid && sd_rd_ready) begin
+            if (sd_rd_addr[4:0] != 5'd0)
+              fail($sformatf("run address %h not beat-aligned", sd_rd_addr));
+            if (sd_rd_beats == 16'd0) fail("run of zero beats");
+            run_addr.push_back(longint'(sd_rd_addr));
+            run_beats.push_back(int'(sd_rd_beats));
+            run_wait.push_back(pick(0, max_latency));
+          end
+          if (sd_beat_valid) begin
+            beat_no++;
+            if (beat_no == run_beats[0]) begin
+              void'(run_addr.pop_front());
+              void'(run_beats.pop_front());
+              void'(run_wait.pop_front());
+              beat_no = 0;
+            end
+          end
+        end
+      end
+
+      always @(negedge clk) begin
+        sd_rd_ready   <= !rst && pick(1, 100) <= ready_pct;
+        sd_beat_valid <= 1'b0;
+        if (!rst && !flush && run_addr.size() != 0) begin
+          if (beat_no == 0 && run_wait[0] > 0) begin
+            run_wait[0]--;
+          end else if (sd_beat_ready && pick(1, 100) > gap_pct) begin
+            sd_beat_valid <= 1'b1;
+            sd_beat_data  <= mem_beat(run_addr[0] + 32 * beat_no);
+          end
         end
       end
     end
-  end
+  endgenerate
 
-  always @(negedge clk) begin
-    sd_rd_ready   <= !rst && pick(1, 100) <= ready_pct;
-    sd_beat_valid <= 1'b0;
-    if (!rst && !flush && run_addr.size() != 0) begin
-      if (beat_no == 0 && run_wait[0] > 0) begin
-        run_wait[0]--;
-      end else if (sd_beat_ready && pick(1, 100) > gap_pct) begin
-        sd_beat_valid <= 1'b1;
-        sd_beat_data  <= mem_beat(run_addr[0] + 32 * beat_no);
+  // =========================================================================
+  // DMA path: the decoder's runs through sk_dma to an AXI4 memory, beside
+  // parameter fills of the weight client
+  // =========================================================================
+  logic dma_traffic = 1'b0;
+  int   wf_checked = 0;
+
+  generate
+    if (VIA_DMA) begin : g_dma
+      wire [SK_ADDR_W-1:0] m_axi_awaddr;
+      wire [SK_AXI_LENW-1:0] m_axi_awlen;
+      wire [2:0] m_axi_awsize;
+      wire [1:0] m_axi_awburst;
+      wire [3:0] m_axi_awcache;
+      wire [2:0] m_axi_awprot;
+      wire m_axi_awvalid;
+      wire [SK_AXI_DW-1:0] m_axi_wdata;
+      wire [SK_AXI_SW-1:0] m_axi_wstrb;
+      wire m_axi_wlast;
+      wire m_axi_wvalid;
+      wire m_axi_bready;
+      wire [SK_ADDR_W-1:0] m_axi_araddr;
+      wire [SK_AXI_LENW-1:0] m_axi_arlen;
+      wire [2:0] m_axi_arsize;
+      wire [1:0] m_axi_arburst;
+      wire [3:0] m_axi_arcache;
+      wire [2:0] m_axi_arprot;
+      wire m_axi_arvalid;
+      logic m_axi_arready;
+      logic [SK_AXI_DW-1:0] m_axi_rdata;
+      logic m_axi_rlast;
+      logic m_axi_rvalid = 1'b0;
+      wire m_axi_rready;
+      wire bus_busy;
+      wire desc_req_ready;
+      wire desc_rsp_valid;
+      wire [SK_DESC_W-1:0] desc_rsp_data;
+      wire desc_rsp_err;
+      wire af_ready;
+      wire af_done;
+      logic wf_valid = 1'b0;
+      wire wf_ready;
+      logic [SK_KB_W-1:0] wf_kb0;
+      logic [SK_NKB_W-1:0] wf_nkb;
+      wire wf_done;
+      wire wo_ready;
+      wire wo_read_done;
+      wire wo_retired;
+      wire dma_idle;
+      wire bus_err_valid;
+      wire [1:0] bus_err_resp;
+      wire [SK_ADDR_W-1:0] bus_err_addr;
+      wire bus_timeout;
+      wire [SK_ACT_BANKS-1:0] act_wr_en;
+      wire act_wr_half;
+      wire [SK_ACT_BANKS*SK_ACT_AW-1:0] act_wr_addr;
+      wire [SK_ACT_BANKS*SK_ACT_DW-1:0] act_wr_data;
+      wire wt_wr_en;
+      wire wt_wr_half;
+      wire [SK_WT_AW-1:0] wt_wr_row;
+      wire [SK_WT_DW-1:0] wt_wr_data;
+      wire par_wr_en;
+      wire par_wr_half;
+      wire [SK_PAR_AW-1:0] par_wr_addr;
+      wire [SK_PAR_DW-1:0] par_wr_data;
+      wire stg_rd_en;
+      wire stg_rd_half;
+      wire [SK_STG_AW-1:0] stg_rd_addr;
+
+      sk_dma u_dma (
+          .clk           (clk),
+          .rst           (rst),
+          .m_axi_awaddr  (m_axi_awaddr),
+          .m_axi_awlen   (m_axi_awlen),
+          .m_axi_awsize  (m_axi_awsize),
+          .m_axi_awburst (m_axi_awburst),
+          .m_axi_awcache (m_axi_awcache),
+          .m_axi_awprot  (m_axi_awprot),
+          .m_axi_awvalid (m_axi_awvalid),
+          .m_axi_awready (1'b0),
+          .m_axi_wdata   (m_axi_wdata),
+          .m_axi_wstrb   (m_axi_wstrb),
+          .m_axi_wlast   (m_axi_wlast),
+          .m_axi_wvalid  (m_axi_wvalid),
+          .m_axi_wready  (1'b0),
+          .m_axi_bresp   (2'd0),
+          .m_axi_bvalid  (1'b0),
+          .m_axi_bready  (m_axi_bready),
+          .m_axi_araddr  (m_axi_araddr),
+          .m_axi_arlen   (m_axi_arlen),
+          .m_axi_arsize  (m_axi_arsize),
+          .m_axi_arburst (m_axi_arburst),
+          .m_axi_arcache (m_axi_arcache),
+          .m_axi_arprot  (m_axi_arprot),
+          .m_axi_arvalid (m_axi_arvalid),
+          .m_axi_arready (m_axi_arready),
+          .m_axi_rdata   (m_axi_rdata),
+          .m_axi_rresp   (2'd0),
+          .m_axi_rlast   (m_axi_rlast),
+          .m_axi_rvalid  (m_axi_rvalid),
+          .m_axi_rready  (m_axi_rready),
+          .timeout_cycles(32'd100000),
+          .bus_busy      (bus_busy),
+          .desc_req_valid(1'b0),
+          .desc_req_ready(desc_req_ready),
+          .desc_req_addr ('0),
+          .desc_rsp_valid(desc_rsp_valid),
+          .desc_rsp_data (desc_rsp_data),
+          .desc_rsp_err  (desc_rsp_err),
+          .cfg_conv1     (cfg_conv1),
+          .cfg_c         (cfg_c),
+          .cfg_k         (cfg_k),
+          .cfg_cb        (cfg_cb),
+          .cfg_h         (SK_DIM_W'(8)),
+          .cfg_w         (SK_DIM_W'(8)),
+          .cfg_ho        (SK_DIM_W'(8)),
+          .cfg_wo        (SK_DIM_W'(8)),
+          .cfg_bank_cols (SK_BCOL_W'(2)),
+          .cfg_in_addr   ('0),
+          .cfg_out_addr  ('0),
+          .cfg_wt_addr   (cfg_wt_addr),
+          .cfg_par_addr  (SK_ADDR_W'(PAR_BASE)),
+          .cfg_in_ps     ('0),
+          .cfg_in_rs     ('0),
+          .cfg_out_ps    ('0),
+          .cfg_out_rs    ('0),
+          .af_valid      (1'b0),
+          .af_ready      (af_ready),
+          .af_half       (1'b0),
+          .af_iy0        ('0),
+          .af_ix0        ('0),
+          .af_rows       ('0),
+          .af_cols       ('0),
+          .af_ly0        ('0),
+          .af_lx0        ('0),
+          .af_done       (af_done),
+          .wf_valid      (wf_valid),
+          .wf_ready      (wf_ready),
+          .wf_half       (1'b0),
+          .wf_kb0        (wf_kb0),
+          .wf_nkb        (wf_nkb),
+          .wf_cb0        ('0),
+          .wf_ncb        ('0),
+          .wf_rows       (1'b0),
+          .wf_par        (1'b1),
+          .wf_row0       ('0),
+          .wf_done       (wf_done),
+          .sd_rd_valid   (sd_rd_valid),
+          .sd_rd_ready   (sd_rd_ready),
+          .sd_rd_addr    (sd_rd_addr),
+          .sd_rd_beats   (sd_rd_beats),
+          .sd_beat_valid (sd_beat_valid),
+          .sd_beat_ready (sd_beat_ready),
+          .sd_beat_data  (sd_beat_data),
+          .wo_valid      (1'b0),
+          .wo_ready      (wo_ready),
+          .wo_stg_half   (1'b0),
+          .wo_ntiles     ('0),
+          .wo_tile_y     ('0),
+          .wo_tile_x     ('0),
+          .wo_kb0        ('0),
+          .wo_nkb        ('0),
+          .wo_read_done  (wo_read_done),
+          .wo_retired    (wo_retired),
+          .dma_stop      (flush),
+          .dma_idle      (dma_idle),
+          .bus_err_valid (bus_err_valid),
+          .bus_err_resp  (bus_err_resp),
+          .bus_err_addr  (bus_err_addr),
+          .bus_timeout   (bus_timeout),
+          .act_wr_en     (act_wr_en),
+          .act_wr_half   (act_wr_half),
+          .act_wr_addr   (act_wr_addr),
+          .act_wr_data   (act_wr_data),
+          .wt_wr_en      (wt_wr_en),
+          .wt_wr_half    (wt_wr_half),
+          .wt_wr_row     (wt_wr_row),
+          .wt_wr_data    (wt_wr_data),
+          .par_wr_en     (par_wr_en),
+          .par_wr_half   (par_wr_half),
+          .par_wr_addr   (par_wr_addr),
+          .par_wr_data   (par_wr_data),
+          .stg_rd_en     (stg_rd_en),
+          .stg_rd_half   (stg_rd_half),
+          .stg_rd_addr   (stg_rd_addr),
+          .stg_rd_data   ('0)
+      );
+
+      // AXI4 memory: bursts in order, random latency, gaps and AR stalls
+      longint burst_addr[$];
+      int burst_len[$];
+      int burst_wait[$];
+      int rbeat = 0;
+      bit pending = 1'b0;
+
+      // A beat is offered at the negedge and stays until the posedge that
+      // takes it
+      always @(posedge clk) begin
+        if (rst) begin
+          burst_addr.delete();
+          burst_len.delete();
+          burst_wait.delete();
+          rbeat   = 0;
+          pending = 1'b0;
+        end else begin
+          if (m_axi_arvalid && m_axi_arready) begin
+            burst_addr.push_back(longint'(m_axi_araddr));
+            burst_len.push_back(int'(m_axi_arlen) + 1);
+            burst_wait.push_back(pick(0, max_latency));
+          end
+          if (m_axi_rvalid && m_axi_rready) begin
+            pending = 1'b0;
+            rbeat++;
+            if (rbeat == burst_len[0]) begin
+              void'(burst_addr.pop_front());
+              void'(burst_len.pop_front());
+              void'(burst_wait.pop_front());
+              rbeat = 0;
+            end
+          end
+        end
+      end
+
+      always @(negedge clk) begin
+        m_axi_arready <= !rst && pick(1, 100) <= ready_pct;
+        if (rst) begin
+          m_axi_rvalid <= 1'b0;
+        end else if (!pending) begin
+          m_axi_rvalid <= 1'b0;
+          if (burst_addr.size() != 0) begin
+            if (rbeat == 0 && burst_wait[0] > 0) begin
+              burst_wait[0]--;
+            end else if (pick(1, 100) > gap_pct) begin
+              m_axi_rvalid <= 1'b1;
+              m_axi_rdata  <= mem_beat(burst_addr[0] + 32 * rbeat);
+              m_axi_rlast  <= rbeat == burst_len[0] - 1;
+              pending = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Parameter fills of random kbs while the decoder loads. A fill cut
+      // by a stop has no done and is not checked.
+      logic [SK_PAR_DW-1:0] par_seen[8];
+
+      always @(posedge clk) begin
+        if (par_wr_en) par_seen[par_wr_addr] = par_wr_data;
+      end
+
+      initial begin
+        for (int i = 0; i < PAR_BYTES; i++) pmem[PAR_BASE+i] = byte'($urandom);
+        forever begin
+          int kb0;
+          int nkb;
+          int waited;
+          @(negedge clk);
+          waited = 0;
+          if (!dma_traffic || rst) continue;
+          kb0 = pick(0, 100);
+          nkb = pick(1, 8);
+          wf_kb0   <= SK_KB_W'(kb0);
+          wf_nkb   <= SK_NKB_W'(nkb);
+          wf_valid <= 1'b1;
+          @(negedge clk);
+          while (!wf_ready && !flush && !rst) @(negedge clk);
+          @(negedge clk);
+          wf_valid <= 1'b0;
+          while (!wf_done && !flush && !rst && waited < LOAD_TIMEOUT) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (flush || rst) continue;
+          if (!wf_done) begin
+            fail("parameter fill beside the decoder did not end");
+            continue;
+          end
+          @(negedge clk);
+          for (int kl = 0; kl < nkb; kl++) begin
+            for (int j = 0; j < 8; j++) begin
+              longint a;
+              logic [SK_PARAM_W-1:0] want;
+              a = PAR_BASE + 16 * (8 * (kb0 + kl) + j);
+              want = {
+                pmem[a+8][5:0],
+                pmem[a+7],
+                pmem[a+6],
+                pmem[a+5],
+                pmem[a+4],
+                pmem[a+3],
+                pmem[a+2],
+                pmem[a+1],
+                pmem[a]
+              };
+              if (par_seen[kl][j*SK_PARAM_W+:SK_PARAM_W] !== want)
+                fail($sformatf("parameter fill kb %0d channel %0d differs", kb0 + kl, j));
+            end
+          end
+          wf_checked++;
+          repeat (pick(0, 50)) @(negedge clk);
+        end
       end
     end
-  end
+  endgenerate
 
   // =========================================================================
   // Shadow banks and lists, with a write count per word
@@ -421,7 +739,7 @@ module tb_sparse_dec;
     lay_addr    = addr;
     cfg_conv1   = conv1;
     cfg_c       = SK_CH_W'(c);
-    cfg_k       = SK_K_W'(k);
+    cfg_k       = VIA_DMA ? SK_K_W'(4096) : SK_K_W'(k);
     cfg_cb      = SK_CB_W'(lay_cb);
     cfg_wt_addr = SK_ADDR_W'(addr);
   endfunction
@@ -542,7 +860,8 @@ module tb_sparse_dec;
     run_load(1'b1, 1'b0, 0, group_kbs(0), err, timed_out);
     if (timed_out) fail($sformatf("%s: load did not end", name));
     else if (!err) fail($sformatf("%s: no sd_err", name));
-    else if (run_addr.size() != 0) fail($sformatf("%s: done with runs outstanding", name));
+    else if (!VIA_DMA && run_addr.size() != 0)
+      fail($sformatf("%s: done with runs outstanding", name));
     else n_pass++;
   endtask
 
@@ -637,6 +956,51 @@ module tb_sparse_dec;
     run_layer($sformatf("after flush %0d (at cycle %0d)", index, wait_cycles), 1'b0);
   endtask
 
+  // Reset at a random point of a load, and the next command raised in the
+  // first cycle after the reset ends
+  task automatic reset_mid_load(int index);
+    int wait_cycles;
+    int cycles = 0;
+    set_layer(pick(60, 300), pick(8, 40), 64'h10000 * index, 1'b0);
+    fill_u();
+    make_maps(30, 1'b1);
+    place_stream();
+    @(negedge clk);
+    while (!sd_ready) @(negedge clk);
+    sd_valid <= 1'b1;
+    sd_first <= 1'b1;
+    sd_again <= 1'b0;
+    sd_kb0   <= '0;
+    sd_nkb   <= SK_NKB_W'(group_kbs(0));
+    @(negedge clk);
+    sd_valid <= 1'b0;
+    wait_cycles = pick(1, 400);
+    repeat (wait_cycles) @(negedge clk);
+    rst <= 1'b1;
+    repeat (pick(
+        1, 4
+    )) begin
+      @(negedge clk);
+      if (sd_ready || sd_rd_valid || sd_beat_ready || wb_wr_en != '0)
+        fail($sformatf("reset %0d: a port is active in reset", index));
+    end
+    rst <= 1'b0;
+    expect_group(0, 1'b0);
+    clear_shadow();
+    sd_valid <= 1'b1;
+    @(negedge clk);
+    while (!sd_ready) @(negedge clk);
+    @(negedge clk);
+    sd_valid <= 1'b0;
+    while (!sd_done && cycles < LOAD_TIMEOUT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!sd_done) fail($sformatf("reset %0d: load after the reset did not end", index));
+    else if (sd_err) fail($sformatf("reset %0d: unexpected sd_err", index));
+    else check_group($sformatf("after reset %0d (at cycle %0d)", index, wait_cycles), group_kbs(0));
+  endtask
+
   // Load rate with a memory that never stalls
   task automatic rate_check();
     bit err;
@@ -670,11 +1034,19 @@ module tb_sparse_dec;
     repeat (4) @(negedge clk);
 
     rate_check();
+    dma_traffic = VIA_DMA;
     for (int i = 0; i < N_RANDOM; i++) random_conv3(i);
     for (int i = 0; i < N_CONV1; i++) random_conv1(i);
     format_errors();
     for (int i = 0; i < 6; i++) flush_mid_load(i + 1);
+    for (int i = 0; i < 4; i++) reset_mid_load(i + 1);
 
+    dma_traffic = 1'b0;
+    if (VIA_DMA) begin
+      if (wf_checked == 0) fail("no parameter fill ran beside the decoder");
+      else n_pass++;
+      $display("INFO %0d parameter fills checked beside the decoder loads", wf_checked);
+    end
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_sparse_dec failed");
     $finish;
