@@ -114,8 +114,10 @@ dv/unit/spad_sparse                    Scratchpad of the sparse build against th
                                        reads, reads right after a write; single
                                        flips corrected and counted on corr_inc,
                                        double flips reported with source, half and
-                                       address, and the report order when several
-                                       meet in one cycle
+                                       address, the report order when several
+                                       meet in one cycle, and a reset in
+                                       mid-traffic followed by writes in its first
+                                       cycle that are read back in the next
 dv/unit/xform                          V fill against a reference transform, padding
                                        at every edge, weight rows and checksum
                                        weights, sum check silent on clean data and

@@ -370,6 +370,7 @@ module tb_spad_sparse;
   int bl_near_reads;
   int acc_near_reads;
   int drain_reads;
+  int reset_reads;
 
   function automatic void start_fill(input int half);
     v_phase[half] = 0;
@@ -416,8 +417,22 @@ module tb_spad_sparse;
     clear_due(slot);
   endtask
 
+  // Every word unknown, every V half to be filled again
+  function automatic void forget();
+    for (int s = 0; s < 4; s++) clear_due(s);
+    acc_pending.delete();
+    for (int a = 0; a < SK_NARR; a++) begin
+      for (int i = 0; i < WB_WORDS; i++) wb_known[a][i] = 0;
+      for (int i = 0; i < BL_WORDS; i++) bl_known[a][i] = 0;
+      for (int h = 0; h < 2; h++) for (int i = 0; i < ACC_WORDS; i++) acc_known[a][h][i] = 0;
+    end
+    start_fill(0);
+    start_fill(1);
+  endfunction
+
   task automatic random_traffic();
     int cycle;
+    int resumed;
     int last_wb_cycle [SK_NARR];
     int last_wb_addr  [SK_NARR];
     int last_bl_cycle [SK_NARR];
@@ -429,6 +444,7 @@ module tb_spad_sparse;
       last_bl_cycle[a]  = -10;
       last_acc_cycle[a] = -10;
     end
+    resumed = -10;
     start_fill(0);
     start_fill(1);
     for (int s = 0; s < 4; s++) clear_due(s);
@@ -448,6 +464,30 @@ module tb_spad_sparse;
       if (corr_inc != 0) begin
         failed++;
         $display("FAIL correction count %0d with no fault placed", corr_inc);
+      end
+
+      // Reset in mid-traffic, with reads and held writes in flight. RAM
+      // words are not cleared, but a held write is dropped, so the model
+      // forgets every word and the traffic starts again in the first cycle
+      // after the reset.
+      if (cycle == CYCLES / 2) begin
+        idle();
+        rst = 1'b1;
+        repeat (3) begin
+          @(negedge clk);
+          if (sp_err_valid || corr_inc != 0) begin
+            failed++;
+            $display("FAIL report or count during reset");
+          end
+        end
+        rst = 1'b0;
+        forget();
+        for (int a = 0; a < SK_NARR; a++) begin
+          last_wb_cycle[a]  = -10;
+          last_bl_cycle[a]  = -10;
+          last_acc_cycle[a] = -10;
+        end
+        resumed = cycle;
       end
 
       // accumulator writes old enough to be seen
@@ -508,19 +548,37 @@ module tb_spad_sparse;
         if ($urandom_range(40) == 0) start_fill(v_read_half);
       end
 
-      // Weight banks and lists: a load to some arrays, walker reads on others
-      if ($urandom_range(2) == 0) begin
+      // Weight banks and lists: a load to some arrays, walker reads on others.
+      // The first cycle after the reset writes every array, and the next
+      // reads the words back.
+      if (cycle == resumed || (cycle != resumed + 1 && $urandom_range(2) == 0)) begin
         wb_wr_addr = SK_WB_AW'($urandom_range(WB_WORDS - 1));
         wb_wr_data = SK_WB_DW'(random_bits(SK_WB_DW));
         wb_wr_en   = SK_NARR'($urandom()) | SK_NARR'(1 << $urandom_range(SK_NARR - 1));
+        if (cycle == resumed) wb_wr_en = '1;
       end
-      if ($urandom_range(2) == 0) begin
+      if (cycle == resumed || (cycle != resumed + 1 && $urandom_range(2) == 0)) begin
         bl_wr_addr = SK_BL_AW'($urandom_range(BL_WORDS - 1));
         bl_wr_data = SK_BL_DW'($urandom());
         bl_wr_en   = SK_NARR'($urandom());
+        if (cycle == resumed) bl_wr_en = '1;
       end
       for (int a = 0; a < SK_NARR; a++) begin
         int addr;
+        if (cycle == resumed + 1) begin
+          addr = last_wb_addr[a];
+          wb_rd_en[a] = 1'b1;
+          wb_rd_addr[a*SK_WB_AW+:SK_WB_AW] = SK_WB_AW'(addr);
+          due[(cycle+2)%4].wb_valid[a] = 1;
+          due[(cycle+2)%4].wb_data[a] = wb_code(wb_mem[a][addr]);
+          addr = last_bl_addr[a];
+          bl_rd_en[a] = 1'b1;
+          bl_rd_addr[a*SK_BL_AW+:SK_BL_AW] = SK_BL_AW'(addr);
+          due[(cycle+2)%4].bl_valid[a] = 1;
+          due[(cycle+2)%4].bl_data[a] = bl_mem[a][addr];
+          reset_reads++;
+          continue;
+        end
         if (!wb_wr_en[a] && $urandom_range(1) == 0) begin
           addr = $urandom_range(WB_WORDS - 1);
           if (cycle - last_wb_cycle[a] == 1 && $urandom_range(1) == 0) addr = last_wb_addr[a];
@@ -945,6 +1003,7 @@ module tb_spad_sparse;
     bl_near_reads = 0;
     acc_near_reads = 0;
     drain_reads = 0;
+    reset_reads = 0;
     v_fills = '{0, 0};
     idle();
     vb_wr_half = 1'b0;
@@ -976,8 +1035,10 @@ module tb_spad_sparse;
              guest_reads, wb_near_reads, bl_near_reads);
     $display("random traffic: %0d accumulator reads near a write, %0d drain reads", acc_near_reads,
              drain_reads);
+    $display("random traffic: %0d arrays read back in the second cycle after the reset",
+             reset_reads);
     if (guest_reads == 0 || wb_near_reads == 0 || bl_near_reads == 0 || acc_near_reads == 0 ||
-        drain_reads == 0) begin
+        drain_reads == 0 || reset_reads != SK_NARR) begin
       failed++;
       $display("FAIL random traffic missed a case it must reach");
     end
