@@ -1037,6 +1037,7 @@ module sk_seq #(
       assign cl_in_last     = 1'b0;
       assign cl_in_acc_half = 1'b0;
 
+      // Fields of the dense issue, which the chunk commands do not need
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_dense = &{1'b0, walk_done, is_rd_nkb, is_rd_ntiles[3], st_done_seq, stream};
       /* verilator lint_on UNUSEDSIGNAL */

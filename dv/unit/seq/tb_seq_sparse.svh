@@ -669,6 +669,30 @@
           "%s: %0d rewinds, %0d loads", name, sp_rewinds, sp_load_log.size()));
   endtask
 
+  // An abort while the second k-group loads: the decoder is flushed, the
+  // committed passes of the first k-group are written, and nothing is
+  // logged
+  task automatic sp_abort_in_load(string name);
+    bit ok;
+    sp_start(20, 20, 1, 72, 80);
+    `WAIT_FOR(sd_busy && sp_load_log.size() == 2)
+    job_abort <= 1'b1;
+    @(negedge clk);
+    job_abort <= 1'b0;
+    sp_wait_done(ok);
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    check(sp_stopped && sp_status == SK_RES_ABORTED && !sp_suspect_valid && sp_logs.size() == 0,
+          $sformatf("%s: status %0h, suspect %0b, %0d log entries", name, sp_status,
+                    sp_suspect_valid, sp_logs.size()));
+    check(sp_writes == sp_commits_at_stop && sp_retired == sp_writes &&
+              sp_commits_at_stop == sp_kgroups[1].first_pass && !sd_busy, $sformatf(
+          "%s: committed %0d at the stop, written %0d, retired %0d", name, sp_commits_at_stop,
+          sp_writes, sp_retired));
+    $display("%s: stopped with %0d passes written, %0d cycles", name, sp_writes,
+             cycle - sp_cause_cycle);
+  endtask
+
   task automatic run_sparse();
     sd_err_load  = -1;
     sd_drop_load = -1;
@@ -689,4 +713,6 @@
     sp_lost_chunk("sparse_lost_chunk", 4);
     sp_lost_load("sparse_lost_load", 1);
     sp_run_clean("sparse_after_lost_load", 9, 13, 0, 3, 70);
+    sp_abort_in_load("sparse_abort_in_load");
+    sp_run_clean("sparse_after_abort", 20, 20, 1, 72, 80);
   endtask
