@@ -132,6 +132,7 @@ module sk_out (
   reg  [  SK_KB_W-1:0] kb0_reg;
   reg  [ SK_NKB_W-1:0] nkb_reg;
   reg  [ SK_CNT_W-1:0] cnt_expect_reg;
+  reg                  conv1_reg;
   reg  [SK_SLOT_W-1:0] slot_reg;
   reg  [SK_SLOT_W-1:0] slot_next;
   reg  [    KBL_W-1:0] kb_reg;
@@ -152,8 +153,8 @@ module sk_out (
   wire                 last_slot = ({1'b0, slot_reg} == ntiles_reg - 4'd1) | (&slot_reg);
   wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1) | (&kb_reg);
   wire                 last_item = last_slot & last_kb;
-  wire [          2:0] last_phase = cfg_conv1 ? 3'd7 : 3'd1;
-  wire [    ROW_W-1:0] last_row = cfg_conv1 ? 3'd7 : 3'd1;
+  wire [          2:0] last_phase = conv1_reg ? 3'd7 : 3'd1;
+  wire [    ROW_W-1:0] last_row = conv1_reg ? 3'd7 : 3'd1;
   wire                 wr_last;
   wire                 ck_last_sample;
 
@@ -188,7 +189,7 @@ module sk_out (
       // The 1x1 read-back runs between the writes, so only its tail is left
       ST_WAIT: begin
         if (wr_last) begin
-          state_next = cfg_conv1 ? ST_FLUSH : ST_CHECK;
+          state_next = conv1_reg ? ST_FLUSH : ST_CHECK;
           gap_next   = CHECK_GAP[1:0];
         end else if (wait_count_reg == WAIT_BOUND + 6'd2) begin
           state_next = ST_DONE;
@@ -286,8 +287,11 @@ module sk_out (
       kb0_reg        <= {SK_KB_W{1'b0}};
       nkb_reg        <= {SK_NKB_W{1'b0}};
       cnt_expect_reg <= {SK_CNT_W{1'b0}};
+      conv1_reg      <= 1'b0;
       cmd_par_reg    <= 1'b0;
     end else if (accept) begin
+      // cfg_conv1 is taken with the command, because the job-level input
+      // arrives late and fans out to every row select of the transform
       acc_half_reg <= dr_acc_half;
       stg_half_reg <= dr_stg_half;
       par_half_reg <= dr_par_half;
@@ -295,7 +299,8 @@ module sk_out (
       kb0_reg <= dr_kb0;
       nkb_reg <= dr_nkb;
       cnt_expect_reg <= dr_cnt_expect;
-      cmd_par_reg    <= ^{dr_acc_half, dr_stg_half, dr_par_half, dr_ntiles, dr_kb0, dr_nkb,
+      conv1_reg <= cfg_conv1;
+      cmd_par_reg    <= ^{cfg_conv1, dr_acc_half, dr_stg_half, dr_par_half, dr_ntiles, dr_kb0, dr_nkb,
                           dr_cnt_expect};
     end
   end
@@ -475,7 +480,7 @@ module sk_out (
   ) u_xform (
       .clk      (clk),
       .rst      (rst),
-      .cfg_conv1(cfg_conv1),
+      .cfg_conv1(conv1_reg),
       .in_valid (acc_capture),
       .in_tag   (acc_tag),
       .in_m     (acc_lanes),
@@ -537,7 +542,7 @@ module sk_out (
 
   // Staging word slot x 8 + kb_local, or (slot x 8 + kb_local) x 4 + dy
   wire [ITEM_W-1:0] rq_item = {rq_tag[TAG_SLOT+:SK_SLOT_W], rq_tag[TAG_KB+:KBL_W]};
-  wire [   SK_STG_AW-1:0] rq_addr = cfg_conv1 ? {rq_item, rq_row[ROW_W-1:1]} :
+  wire [   SK_STG_AW-1:0] rq_addr = conv1_reg ? {rq_item, rq_row[ROW_W-1:1]} :
       {{(SK_STG_AW - ITEM_W) {1'b0}}, rq_item};
 
   always @(posedge clk) begin
@@ -585,7 +590,7 @@ module sk_out (
   reg  [          RD_LAT-1:0] ck_pipe_last;
   reg  [RD_LAT*SK_STG_AW-1:0] ck_pipe_addr;
 
-  wire                        ck_follow = cfg_conv1 & wr_dly_valid[CK_DLY-1];
+  wire                        ck_follow = conv1_reg & wr_dly_valid[CK_DLY-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -617,7 +622,7 @@ module sk_out (
 
   wire ck_sample = ck_pipe_valid[RD_LAT-1];
   wire [SK_STG_AW-1:0] ck_addr = ck_pipe_addr[(RD_LAT-1)*SK_STG_AW+:SK_STG_AW];
-  wire [SK_SLOT_W-1:0] ck_slot = cfg_conv1 ? ck_addr[SK_STG_AW-1-:SK_SLOT_W] :
+  wire [SK_SLOT_W-1:0] ck_slot = conv1_reg ? ck_addr[SK_STG_AW-1-:SK_SLOT_W] :
       ck_addr[KBL_W+:SK_SLOT_W];
   wire stg_dbe = ck_sample & stg_ck_rd_dbe;
 
@@ -651,7 +656,7 @@ module sk_out (
   wire [7:0] items = ntiles_reg * nkb_reg;
   wire loop_out = ({1'b0, slot_reg} >= ntiles_reg) | ({1'b0, kb_reg} >= nkb_reg);
   wire loop_short = last_item & ({1'b0, item_count_reg} + 8'd1 != items);
-  wire             cmd_bad = ^{acc_half_reg, stg_half_reg, par_half_reg, ntiles_reg, kb0_reg,
+  wire             cmd_bad = ^{conv1_reg, acc_half_reg, stg_half_reg, par_half_reg, ntiles_reg, kb0_reg,
                                nkb_reg, cnt_expect_reg, cmd_par_reg};
   wire [AC_N-1:0] ac_fail;
 
@@ -668,7 +673,7 @@ module sk_out (
   assign ac_fail[AC_STG] = stg_wr_en_reg & (^{stg_wr_addr_reg, stg_wr_par_reg});
 
   // A slot taken from a flipped field may lie outside the pass
-  wire [SK_SLOT_W-1:0] stg_wr_slot = cfg_conv1 ? stg_wr_addr_reg[SK_STG_AW-1-:SK_SLOT_W] :
+  wire [SK_SLOT_W-1:0] stg_wr_slot = conv1_reg ? stg_wr_addr_reg[SK_STG_AW-1-:SK_SLOT_W] :
       stg_wr_addr_reg[KBL_W+:SK_SLOT_W];
   wire [SK_SLOT_W-1:0] ac_slot_raw = ac_fail[AC_STG] ? stg_wr_slot :
       (ac_fail[AC_TAG] | ac_fail[AC_ROW]) ? rq_tag[TAG_SLOT+:SK_SLOT_W] : slot_reg;
@@ -712,7 +717,7 @@ module sk_out (
   sk_out_check u_check (
       .clk         (clk),
       .rst         (rst),
-      .cfg_conv1   (cfg_conv1),
+      .cfg_conv1   (conv1_reg),
       .cnt_expect  (cnt_expect_reg),
       .in_valid    (acc_capture),
       .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
