@@ -811,7 +811,23 @@ after its accumulator read. ``dr_done`` comes one cycle after the last possible
 report, and ``dr_ready`` returns the cycle after ``dr_done``. The syndrome of a
 count fault is the count read from the word, that of a staging double error is
 the word address, and that of the output-transform check is the low 32 bits of
-the difference.
+the difference. The output unit takes ``cfg_conv1`` with each command, so the
+input must be stable from the cycle ``dr_valid`` is raised to ``dr_done``.
+
+In the sparse build an item (slot s, kb) reads the home word ``s x 8 +
+kb_local`` of all 16 arrays and, in the next cycle, the guest word ``(s + 4) x
+8 + kb_local``, so ``dr_ntiles`` is at most 4. One cycle after each read
+request the output unit asks the decoder for the expected counts of that kb
+and side on ``cnt_rd_*``, which return with the data. A word whose expected
+count is 0 is taken as zero, count included, so it passes its checks. Every
+other word must hold its array's expected count and meet the lane relation,
+and a failure names the array that holds the word. M of position p is the
+home word of array p plus the guest word of array p + 1 (mod 16), added lane
+by lane modulo 2^32 in a stage of its own. The output check adds the two
+words' lane sums with its own adders, so a fault in either add fails the
+full-width check. The item enters the output transform two cycles later than
+in the dense build, and its parameter read comes 7 cycles after its home
+read. ``dr_cnt_expect`` is not used.
 
 4.12 Scratchpad ports
 ---------------------

@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_out.v : output unit, drain to staging and staging check
 // ---------------------------------------------------------------------------
-module sk_out (
+module sk_out #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     cfg_conv1,
@@ -21,6 +23,10 @@ module sk_out (
     dacc_rd_half,
     dacc_rd_addr,
     dacc_rd_data,
+    cnt_rd_en,
+    cnt_rd_kb,
+    cnt_rd_guest,
+    cnt_rd_data,
     par_rd_en,
     par_rd_half,
     par_rd_addr,
@@ -63,6 +69,10 @@ module sk_out (
   output wire dacc_rd_half;
   output wire [SK_ACCB_AW-1:0] dacc_rd_addr;
   input wire [SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
+  output wire cnt_rd_en;
+  output wire [2:0] cnt_rd_kb;
+  output wire cnt_rd_guest;
+  input wire [SK_NARR*SK_BLKCNT_W-1:0] cnt_rd_data;
   output wire par_rd_en;
   output wire par_rd_half;
   output wire [SK_PAR_AW-1:0] par_rd_addr;
@@ -100,8 +110,9 @@ module sk_out (
 
   // The parameter word is read this many cycles after the accumulator word,
   // so that it lands as the item's first row leaves the divide by 4 (six
-  // cycles after the accumulator data).
-  localparam integer PAR_LEAD = 5;
+  // cycles after the accumulator data). A sparse item enters the transform
+  // two cycles later, after its guest read and the home and guest add.
+  localparam integer PAR_LEAD = (SPARSE != 0) ? 7 : 5;
 
   // Write-to-read spacing of the staging RAM, beyond the two cycles that the
   // state change already gives
@@ -320,28 +331,41 @@ module sk_out (
     end
   end
 
-  reg              dacc_rd_en_reg;
+  reg dacc_rd_en_reg;
   reg [ITEM_W-1:0] dacc_rd_addr_reg;
-  reg              dacc_rd_par_reg;
-  reg              dacc_kb_par_reg;
-  reg [ TAG_W-1:0] issue_tag_reg;
+  reg dacc_rd_par_reg;
+  reg dacc_kb_par_reg;
+  reg dacc_guest_reg;
+  reg [TAG_W-1:0] issue_tag_reg;
+
+  // A sparse item reads its home word, then its guest word in the next cycle
+  wire guest_issue = (SPARSE != 0) & dacc_rd_en_reg & ~dacc_guest_reg;
+  wire home_read = dacc_rd_en_reg & ~dacc_guest_reg;
+
+  // Home word slot x 8 + kb_local, guest word (slot + 4) x 8 + kb_local
+  wire [ITEM_W-1:0] issue_addr = (SPARSE != 0) ? {1'b0, slot_reg[1:0], kb_reg} : {slot_reg, kb_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       dacc_rd_en_reg <= 1'b0;
+      dacc_guest_reg <= 1'b0;
     end else begin
-      dacc_rd_en_reg <= rd_issue;
+      dacc_rd_en_reg <= rd_issue | guest_issue;
+      dacc_guest_reg <= guest_issue;
     end
   end
 
   always @(posedge clk) begin
     if (rd_issue) begin
-      dacc_rd_addr_reg <= {slot_reg, kb_reg};
-      dacc_rd_par_reg <= ^{slot_reg, kb_reg};
+      dacc_rd_addr_reg <= issue_addr;
+      dacc_rd_par_reg <= ^issue_addr;
       dacc_kb_par_reg <= ^kb_reg;
       issue_tag_reg <= {
         ^{ch_mask, last_item, kb_reg, slot_reg}, ch_mask, last_item, kb_reg, slot_reg
       };
+    end else if (guest_issue) begin
+      dacc_rd_addr_reg[ITEM_W-1] <= ~dacc_rd_addr_reg[ITEM_W-1];
+      dacc_rd_par_reg <= ~dacc_rd_par_reg;
     end
   end
 
@@ -353,13 +377,16 @@ module sk_out (
   localparam integer RD_LAT = SK_SPAD_RD_LAT;
 
   reg [      RD_LAT-1:0] acc_pipe_valid;
+  reg [      RD_LAT-1:0] acc_pipe_guest;
   reg [RD_LAT*TAG_W-1:0] acc_pipe_tag;
 
   always @(posedge clk) begin
     if (rst) begin
       acc_pipe_valid <= {RD_LAT{1'b0}};
+      acc_pipe_guest <= {RD_LAT{1'b0}};
     end else begin
       acc_pipe_valid <= {acc_pipe_valid[RD_LAT-2:0], dacc_rd_en_reg};
+      acc_pipe_guest <= {acc_pipe_guest[RD_LAT-2:0], dacc_guest_reg};
     end
   end
 
@@ -367,24 +394,36 @@ module sk_out (
     acc_pipe_tag <= {acc_pipe_tag[(RD_LAT-1)*TAG_W-1:0], issue_tag_reg};
   end
 
-  wire                      acc_capture = acc_pipe_valid[RD_LAT-1];
-  wire [         TAG_W-1:0] acc_tag = acc_pipe_tag[(RD_LAT-1)*TAG_W+:TAG_W];
+  wire             acc_capture = acc_pipe_valid[RD_LAT-1];
+  wire             acc_guest = acc_pipe_guest[RD_LAT-1];
+  wire [TAG_W-1:0] acc_tag = acc_pipe_tag[(RD_LAT-1)*TAG_W+:TAG_W];
+
+  // Expected counts of the word, asked one cycle before its data returns
+  reg  [KBL_W-1:0] cnt_kb_reg;
+
+  always @(posedge clk) begin
+    cnt_kb_reg <= dacc_rd_addr_reg[KBL_W-1:0];
+  end
+
+  assign cnt_rd_en    = (SPARSE != 0) & acc_pipe_valid[RD_LAT-2];
+  assign cnt_rd_kb    = cnt_kb_reg;
+  assign cnt_rd_guest = (SPARSE != 0) & acc_pipe_guest[RD_LAT-2];
 
   // =========================================================================
   // Parameter read
   // =========================================================================
-  reg  [      PAR_LEAD-1:0] par_lead_valid;
-  reg  [PAR_LEAD*KBL_W-1:0] par_lead_kb;
-  reg  [      PAR_LEAD-1:0] par_lead_par;
-  reg  [        RD_LAT-1:0] par_pipe_valid;
-  reg  [     SK_PAR_DW-1:0] par_reg;
+  reg [      PAR_LEAD-1:0] par_lead_valid;
+  reg [PAR_LEAD*KBL_W-1:0] par_lead_kb;
+  reg [      PAR_LEAD-1:0] par_lead_par;
+  reg [        RD_LAT-1:0] par_pipe_valid;
+  reg [     SK_PAR_DW-1:0] par_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       par_lead_valid <= {PAR_LEAD{1'b0}};
       par_pipe_valid <= {RD_LAT{1'b0}};
     end else begin
-      par_lead_valid <= {par_lead_valid[PAR_LEAD-2:0], dacc_rd_en_reg};
+      par_lead_valid <= {par_lead_valid[PAR_LEAD-2:0], home_read};
       par_pipe_valid <= {par_pipe_valid[RD_LAT-2:0], par_rd_en};
     end
   end
@@ -430,6 +469,7 @@ module sk_out (
   // registers its own copy, so no register holds decoded data that feeds
   // both.
   wire [SK_NARR*SK_ACCB_DW-1:0] acc_words;
+  wire [SK_NARR*SK_ACCB_DW-1:0] drain_words;
   wire [M_W-1:0] acc_lanes;
 
   genvar p;
@@ -456,10 +496,68 @@ module sk_out (
           .double_err(double_unused)
       );
 
+      // A sparse word that no block of the pass reaches holds stale data.
+      // It is taken as zero, count included, so its checks pass.
+      wire [SK_BLKCNT_W-1:0] blocks = cnt_rd_data[p*SK_BLKCNT_W+:SK_BLKCNT_W];
+      wire                   unreached = (SPARSE != 0) && (blocks == {SK_BLKCNT_W{1'b0}});
+
+      assign drain_words[p*SK_ACCB_DW+:SK_ACCB_DW] = unreached ? {SK_ACCB_DW{1'b0}} :
+          acc_words[p*SK_ACCB_DW+:SK_ACCB_DW];
+
       for (l = 0; l < SK_NCOL; l = l + 1) begin : g_lane
         assign acc_lanes[(p*SK_NCOL+l)*SK_ACC_W+:SK_ACC_W] =
-            acc_words[p*SK_ACCB_DW+l*SK_ACC_W+:SK_ACC_W];
+            drain_words[p*SK_ACCB_DW+l*SK_ACC_W+:SK_ACC_W];
       end
+    end
+  endgenerate
+
+  // =========================================================================
+  // Home and guest add, sparse build
+  // =========================================================================
+  // M of position p is the home word of array p plus the guest word of
+  // array p + 1. Both words are registered after the decode, so the add has
+  // its own stage, and the item enters the transform one cycle after its
+  // guest word.
+  wire             xf_in_valid;
+  wire [TAG_W-1:0] xf_in_tag;
+  wire [  M_W-1:0] xf_in_m;
+
+  generate
+    if (SPARSE != 0) begin : g_guest_add
+      reg [  M_W-1:0] home_m_reg;
+      reg [  M_W-1:0] guest_m_reg;
+      reg             sum_valid_reg;
+      reg [TAG_W-1:0] sum_tag_reg;
+
+      always @(posedge clk) begin
+        if (acc_capture && !acc_guest) begin
+          home_m_reg <= acc_lanes;
+        end
+        if (acc_capture && acc_guest) begin
+          guest_m_reg <= {acc_lanes[SK_NCOL*SK_ACC_W-1:0], acc_lanes[M_W-1:SK_NCOL*SK_ACC_W]};
+          sum_tag_reg <= acc_tag;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          sum_valid_reg <= 1'b0;
+        end else begin
+          sum_valid_reg <= acc_capture & acc_guest;
+        end
+      end
+
+      for (l = 0; l < SK_NARR * SK_NCOL; l = l + 1) begin : g_add
+        assign xf_in_m[l*SK_ACC_W+:SK_ACC_W] = home_m_reg[l*SK_ACC_W+:SK_ACC_W] +
+            guest_m_reg[l*SK_ACC_W+:SK_ACC_W];
+      end
+
+      assign xf_in_valid = sum_valid_reg;
+      assign xf_in_tag   = sum_tag_reg;
+    end else begin : g_dense_in
+      assign xf_in_valid = acc_capture;
+      assign xf_in_tag   = acc_tag;
+      assign xf_in_m     = acc_lanes;
     end
   endgenerate
 
@@ -481,9 +579,9 @@ module sk_out (
       .clk      (clk),
       .rst      (rst),
       .cfg_conv1(conv1_reg),
-      .in_valid (acc_capture),
-      .in_tag   (acc_tag),
-      .in_m     (acc_lanes),
+      .in_valid (xf_in_valid),
+      .in_tag   (xf_in_tag),
+      .in_m     (xf_in_m),
       .y_valid  (xf_y_valid),
       .y_row    (xf_y_row),
       .y_data   (xf_y_data),
@@ -714,14 +812,18 @@ module sk_out (
   wire [SK_SLOT_W-1:0] chk_err_slot;
   wire [         31:0] chk_err_syndrome;
 
-  sk_out_check u_check (
+  sk_out_check #(
+      .SPARSE(SPARSE)
+  ) u_check (
       .clk         (clk),
       .rst         (rst),
       .cfg_conv1   (conv1_reg),
       .cnt_expect  (cnt_expect_reg),
       .in_valid    (acc_capture),
+      .in_guest    (acc_guest),
       .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
-      .in_word     (acc_words),
+      .in_expect   (cnt_rd_data),
+      .in_word     (drain_words),
       .y_valid     (xf_y_valid),
       .y_row       (xf_y_row),
       .y_data      (xf_y_data),

@@ -1,13 +1,17 @@
 // ---------------------------------------------------------------------------
 // sk_out_check.v : drain checks on lanes, counts and Y
 // ---------------------------------------------------------------------------
-module sk_out_check (
+module sk_out_check #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     cfg_conv1,
     cnt_expect,
     in_valid,
+    in_guest,
     in_slot,
+    in_expect,
     in_word,
     y_valid,
     y_row,
@@ -28,10 +32,11 @@ module sk_out_check (
   localparam integer L1_W = SK_ACC_W + 1;
   localparam integer L2_W = SK_ACC_W + 2;
   localparam integer LS_W = SK_ACC_W + 3;  // sum of 8 lanes at full width
-  localparam integer X1_W = LS_W + 1;
-  localparam integer X2_W = LS_W + 2;
-  localparam integer X3_W = LS_W + 3;
-  localparam integer REF_W = LS_W + 4;  // A^T (sum M) A
+  localparam integer PS_W = LS_W + ((SPARSE != 0) ? 1 : 0);  // home plus guest
+  localparam integer X1_W = PS_W + 1;
+  localparam integer X2_W = PS_W + 2;
+  localparam integer X3_W = PS_W + 3;
+  localparam integer REF_W = PS_W + 4;  // A^T (sum M) A
   localparam integer Z1_W = SK_Y_W + 1;
   localparam integer Z2_W = SK_Y_W + 2;
   localparam integer DIFF_W = REF_W + 1;
@@ -42,7 +47,11 @@ module sk_out_check (
   input wire cfg_conv1;
   input wire [SK_CNT_W-1:0] cnt_expect;
   input wire in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the dense build reads no guest words
+  input wire in_guest;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SK_SLOT_W-1:0] in_slot;
+  input wire [SK_NARR*SK_BLKCNT_W-1:0] in_expect;
   input wire [SK_NARR*SK_ACCB_DW-1:0] in_word;
   input wire y_valid;
   input wire [ROW_W-1:0] y_row;
@@ -56,15 +65,19 @@ module sk_out_check (
   // =========================================================================
   // Stage control
   // =========================================================================
-  reg               l1_valid_reg;
-  reg               l2_valid_reg;
-  reg               l3_valid_reg;
-  reg               x1_valid_reg;
-  reg               x2_valid_reg;
-  reg               x3_valid_reg;
-  reg               x4_valid_reg;
-  reg [        2:0] z_valid_reg;
-  reg [3*ROW_W-1:0] z_row_reg;
+  wire                    pos_valid;
+  wire [   SK_SLOT_W-1:0] pos_slot;
+  wire [SK_NARR*PS_W-1:0] pos_sum;
+
+  reg                     l1_valid_reg;
+  reg                     l2_valid_reg;
+  reg                     l3_valid_reg;
+  reg                     x1_valid_reg;
+  reg                     x2_valid_reg;
+  reg                     x3_valid_reg;
+  reg                     x4_valid_reg;
+  reg  [             2:0] z_valid_reg;
+  reg  [     3*ROW_W-1:0] z_row_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -81,7 +94,7 @@ module sk_out_check (
       l1_valid_reg <= in_valid;
       l2_valid_reg <= l1_valid_reg;
       l3_valid_reg <= l2_valid_reg;
-      x1_valid_reg <= l3_valid_reg;
+      x1_valid_reg <= pos_valid;
       x2_valid_reg <= x1_valid_reg;
       x3_valid_reg <= x2_valid_reg;
       x4_valid_reg <= x3_valid_reg;
@@ -114,7 +127,9 @@ module sk_out_check (
     end
     if (l3_valid_reg) begin
       lane_slot_reg <= l3_slot_reg;
-      x1_slot_reg   <= l3_slot_reg;
+    end
+    if (pos_valid) begin
+      x1_slot_reg <= pos_slot;
     end
     if (x1_valid_reg) begin
       x2_slot_reg <= x1_slot_reg;
@@ -148,14 +163,17 @@ module sk_out_check (
   generate
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
       wire [SK_ACCB_DW-1:0] word = in_word[p*SK_ACCB_DW+:SK_ACCB_DW];
-      wire [  SK_CNT_W-1:0] count = word[CNT_LSB+:SK_CNT_W];
+      wire [SK_CNT_W-1:0] count = word[CNT_LSB+:SK_CNT_W];
+      wire [SK_BLKCNT_W-1:0] blocks = in_expect[p*SK_BLKCNT_W+:SK_BLKCNT_W];
+      wire [  SK_CNT_W-1:0] count_expect = (SPARSE != 0) ?
+          {{(SK_CNT_W - SK_BLKCNT_W) {1'b0}}, blocks} : cnt_expect;
 
       // Update count
       always @(posedge clk) begin
         if (rst) begin
           cnt_err_reg[p] <= 1'b0;
         end else begin
-          cnt_err_reg[p] <= in_valid && (count != cnt_expect);
+          cnt_err_reg[p] <= in_valid && (count != count_expect);
         end
       end
 
@@ -231,6 +249,66 @@ module sk_out_check (
   endgenerate
 
   // =========================================================================
+  // Position sums, home plus guest in the sparse build
+  // =========================================================================
+  // The lane sums of the home word of array p and the guest word of array
+  // p + 1 are added here, apart from the transform's own add, so that a
+  // fault in either add fails the full-width check.
+  generate
+    if (SPARSE != 0) begin : g_pos_sum
+      reg [SK_NARR*LS_W-1:0] home_sum_reg;
+      reg [SK_NARR*PS_W-1:0] pos_sum_reg;
+      reg                    l1_guest_reg;
+      reg                    l2_guest_reg;
+      reg                    l3_guest_reg;
+      reg                    pos_valid_reg;
+      reg [   SK_SLOT_W-1:0] pos_slot_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          l1_guest_reg  <= 1'b0;
+          l2_guest_reg  <= 1'b0;
+          l3_guest_reg  <= 1'b0;
+          pos_valid_reg <= 1'b0;
+        end else begin
+          l1_guest_reg  <= in_guest;
+          l2_guest_reg  <= l1_guest_reg;
+          l3_guest_reg  <= l2_guest_reg;
+          pos_valid_reg <= l3_valid_reg & l3_guest_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (l3_valid_reg && !l3_guest_reg) begin
+          home_sum_reg <= l3_sum_reg;
+        end
+        if (l3_valid_reg && l3_guest_reg) begin
+          pos_slot_reg <= l3_slot_reg;
+        end
+      end
+
+      for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
+        wire [LS_W-1:0] home = home_sum_reg[p*LS_W+:LS_W];
+        wire [LS_W-1:0] guest = l3_sum_reg[((p+1)%SK_NARR)*LS_W+:LS_W];
+
+        always @(posedge clk) begin
+          if (l3_valid_reg && l3_guest_reg) begin
+            pos_sum_reg[p*PS_W+:PS_W] <= {home[LS_W-1], home} + {guest[LS_W-1], guest};
+          end
+        end
+      end
+
+      assign pos_valid = pos_valid_reg;
+      assign pos_slot  = pos_slot_reg;
+      assign pos_sum   = pos_sum_reg;
+    end else begin : g_pos_dense
+      assign pos_valid = l3_valid_reg;
+      assign pos_slot  = l3_slot_reg;
+      assign pos_sum   = l3_sum_reg;
+    end
+  endgenerate
+
+  // =========================================================================
   // Reference transform of the lane sums
   // =========================================================================
   // Yref = A^T S A at full width, S the 4x4 matrix of lane sums. It is held
@@ -239,8 +317,8 @@ module sk_out_check (
   // meet the eight rows of the item. Entry 2 r + dx serves row r, pixel dx.
   reg [       4*X1_W-1:0] x1_add_reg;
   reg [       4*X1_W-1:0] x1_sub_reg;
-  reg [       4*LS_W-1:0] x1_s0_reg;
-  reg [       4*LS_W-1:0] x1_s3_reg;
+  reg [       4*PS_W-1:0] x1_s0_reg;
+  reg [       4*PS_W-1:0] x1_s3_reg;
   reg [       4*X2_W-1:0] x2_t0_reg;
   reg [       4*X2_W-1:0] x2_t1_reg;
   reg [       2*X3_W-1:0] x3_add_reg;
@@ -255,31 +333,31 @@ module sk_out_check (
 
   generate
     for (cc = 0; cc < 4; cc = cc + 1) begin : g_ref_col
-      wire [LS_W-1:0] s0 = l3_sum_reg[(0*4+cc)*LS_W+:LS_W];
-      wire [LS_W-1:0] s1 = l3_sum_reg[(1*4+cc)*LS_W+:LS_W];
-      wire [LS_W-1:0] s2 = l3_sum_reg[(2*4+cc)*LS_W+:LS_W];
-      wire [LS_W-1:0] s3 = l3_sum_reg[(3*4+cc)*LS_W+:LS_W];
-      wire [X1_W-1:0] s1_x = {s1[LS_W-1], s1};
-      wire [X1_W-1:0] s2_x = {s2[LS_W-1], s2};
+      wire [PS_W-1:0] s0 = pos_sum[(0*4+cc)*PS_W+:PS_W];
+      wire [PS_W-1:0] s1 = pos_sum[(1*4+cc)*PS_W+:PS_W];
+      wire [PS_W-1:0] s2 = pos_sum[(2*4+cc)*PS_W+:PS_W];
+      wire [PS_W-1:0] s3 = pos_sum[(3*4+cc)*PS_W+:PS_W];
+      wire [X1_W-1:0] s1_x = {s1[PS_W-1], s1};
+      wire [X1_W-1:0] s2_x = {s2[PS_W-1], s2};
 
       always @(posedge clk) begin
-        if (l3_valid_reg) begin
+        if (pos_valid) begin
           x1_add_reg[cc*X1_W+:X1_W] <= s1_x + s2_x;
           x1_sub_reg[cc*X1_W+:X1_W] <= s1_x - s2_x;
-          x1_s0_reg[cc*LS_W+:LS_W]  <= s0;
-          x1_s3_reg[cc*LS_W+:LS_W]  <= s3;
+          x1_s0_reg[cc*PS_W+:PS_W]  <= s0;
+          x1_s3_reg[cc*PS_W+:PS_W]  <= s3;
         end
       end
 
       wire [X1_W-1:0] add = x1_add_reg[cc*X1_W+:X1_W];
       wire [X1_W-1:0] sub = x1_sub_reg[cc*X1_W+:X1_W];
-      wire [LS_W-1:0] c0 = x1_s0_reg[cc*LS_W+:LS_W];
-      wire [LS_W-1:0] c3 = x1_s3_reg[cc*LS_W+:LS_W];
+      wire [PS_W-1:0] c0 = x1_s0_reg[cc*PS_W+:PS_W];
+      wire [PS_W-1:0] c3 = x1_s3_reg[cc*PS_W+:PS_W];
 
       always @(posedge clk) begin
         if (x1_valid_reg) begin
-          x2_t0_reg[cc*X2_W+:X2_W] <= {{2{c0[LS_W-1]}}, c0} + {add[X1_W-1], add};
-          x2_t1_reg[cc*X2_W+:X2_W] <= {sub[X1_W-1], sub} - {{2{c3[LS_W-1]}}, c3};
+          x2_t0_reg[cc*X2_W+:X2_W] <= {{2{c0[PS_W-1]}}, c0} + {add[X1_W-1], add};
+          x2_t1_reg[cc*X2_W+:X2_W] <= {sub[X1_W-1], sub} - {{2{c3[PS_W-1]}}, c3};
         end
       end
     end
@@ -316,8 +394,8 @@ module sk_out_check (
     end
 
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_ref_hold
-      wire [ LS_W-1:0] sum = l3_sum_reg[p*LS_W+:LS_W];
-      wire [REF_W-1:0] sum_x = {{(REF_W - LS_W) {sum[LS_W-1]}}, sum};
+      wire [ PS_W-1:0] sum = pos_sum[p*PS_W+:PS_W];
+      wire [REF_W-1:0] sum_x = {{(REF_W - PS_W) {sum[PS_W-1]}}, sum};
 
       always @(posedge clk) begin
         if (x4_valid_reg) begin
@@ -371,7 +449,8 @@ module sk_out_check (
 
       always @(posedge clk) begin
         if (z_valid_reg[1]) begin
-          z3_sum_reg[dx*REF_W+:REF_W] <= {half_a[Z2_W-1], half_a} + {half_b[Z2_W-1], half_b};
+          z3_sum_reg[dx*REF_W+:REF_W] <= {{(REF_W - Z2_W) {half_a[Z2_W-1]}}, half_a} +
+              {{(REF_W - Z2_W) {half_b[Z2_W-1]}}, half_b};
         end
       end
 

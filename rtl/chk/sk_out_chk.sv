@@ -1,7 +1,9 @@
 // ---------------------------------------------------------------------------
 // sk_out_chk.sv : drain protocol and staging port assertions
 // ---------------------------------------------------------------------------
-module sk_out_chk (
+module sk_out_chk #(
+    parameter integer SPARSE = 0
+) (
     clk,
     rst,
     cfg_conv1,
@@ -17,6 +19,9 @@ module sk_out_chk (
     dr_done,
     dacc_rd_en,
     dacc_rd_addr,
+    cnt_rd_en,
+    cnt_rd_kb,
+    cnt_rd_guest,
     par_rd_en,
     par_rd_addr,
     stg_wr_en,
@@ -52,6 +57,9 @@ module sk_out_chk (
   input logic dr_done;
   input logic dacc_rd_en;
   input logic [SK_ACCB_AW-1:0] dacc_rd_addr;
+  input logic cnt_rd_en;
+  input logic [2:0] cnt_rd_kb;
+  input logic cnt_rd_guest;
   input logic par_rd_en;
   input logic [SK_PAR_AW-1:0] par_rd_addr;
   input logic stg_wr_en;
@@ -79,6 +87,10 @@ module sk_out_chk (
   logic [3:0] rd_age;
 
   wire        accept = dr_valid && dr_ready;
+
+  // A sparse item reads its home word and its guest word, 32 words higher,
+  // in back-to-back cycles
+  wire        home_rd = dacc_rd_en && (SPARSE == 0 || !dacc_rd_addr[5]);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -108,7 +120,7 @@ module sk_out_chk (
       end else if (wr_age != 4'hf) begin
         wr_age <= wr_age + 4'd1;
       end
-      if (dacc_rd_en) begin
+      if (home_rd) begin
         rd_age <= 4'd1;
       end else if (rd_age != 4'hf) begin
         rd_age <= rd_age + 4'd1;
@@ -137,7 +149,8 @@ module sk_out_chk (
 
   a_cmd_range :
   assert property (@(posedge clk) disable iff (rst)
-    dr_valid |-> dr_ntiles >= 4'd1 && dr_ntiles <= 4'd8 && dr_nkb >= 4'd1 && dr_nkb <= 4'd8);
+    dr_valid |-> dr_ntiles >= 4'd1 && dr_ntiles <= ((SPARSE != 0) ? 4'd4 : 4'd8) &&
+      dr_nkb >= 4'd1 && dr_nkb <= 4'd8);
 
   a_ready_idle :
   assert property (@(posedge clk) disable iff (rst) dr_ready |-> !busy);
@@ -159,17 +172,57 @@ module sk_out_chk (
   assert property (@(posedge clk) disable iff (rst)
     dacc_rd_en || par_rd_en || stg_wr_en || stg_ck_rd_en || out_err_valid |-> busy);
 
+  // =========================================================================
+  // Accumulator reads
+  // =========================================================================
   a_dacc_rate :
-  assert property (@(posedge clk) disable iff (rst) dacc_rd_en |=> !dacc_rd_en);
+  assert property (@(posedge clk) disable iff (rst) home_rd |=> !home_rd);
 
   a_dacc_rate_1x1 :
-  assert property (@(posedge clk) disable iff (rst) dacc_rd_en && cfg_conv1 |-> rd_age >= 4'd8);
+  assert property (@(posedge clk) disable iff (rst) home_rd && cfg_conv1 |-> rd_age >= 4'd8);
 
-  a_par_rate :
-  assert property (@(posedge clk) disable iff (rst) par_rd_en |=> !par_rd_en);
+  generate
+    if (SPARSE != 0) begin : g_sparse
+      a_dacc_pair :
+      assert property (@(posedge clk) disable iff (rst)
+        home_rd |=> dacc_rd_en && dacc_rd_addr == ($past(
+          dacc_rd_addr
+      ) | 6'h20));
+
+      a_dacc_guest :
+      assert property (@(posedge clk) disable iff (rst) dacc_rd_en && dacc_rd_addr[5] |-> $past(
+          home_rd
+      ));
+    end
+  endgenerate
+
+  // Expected counts are asked for one cycle after the read, for its kb and side
+  generate
+    if (SPARSE != 0) begin : g_sparse_cnt
+      a_cnt_rd :
+      assert property (@(posedge clk) disable iff (rst) cnt_rd_en |-> $past(dacc_rd_en));
+
+      a_cnt_rd_follow :
+      assert property (@(posedge clk) disable iff (rst) dacc_rd_en |=> cnt_rd_en);
+
+      a_cnt_rd_word :
+      assert property (@(posedge clk) disable iff (rst) cnt_rd_en |-> cnt_rd_kb == $past(
+          dacc_rd_addr[2:0]
+      ) && cnt_rd_guest == $past(
+          dacc_rd_addr[5]
+      ));
+    end else begin : g_dense_cnt
+      a_cnt_idle :
+      assert property (@(posedge clk) disable iff (rst) !cnt_rd_en);
+    end
+  endgenerate
 
   a_dacc_addr :
-  assert property (@(posedge clk) disable iff (rst) dacc_rd_en |-> item_ok({2'd0, dacc_rd_addr}));
+  assert property (@(posedge clk) disable iff (rst) dacc_rd_en |-> (SPARSE != 0) ? item_ok(
+      {3'd0, dacc_rd_addr[4:0]}
+  ) : item_ok(
+      {2'd0, dacc_rd_addr}
+  ));
 
   a_par_addr :
   assert property (@(posedge clk) disable iff (rst) par_rd_en |-> 4'(par_rd_addr) < nkb);
@@ -234,7 +287,9 @@ module sk_out_chk (
 
 endmodule
 
-bind sk_out sk_out_chk u_out_chk (
+bind sk_out sk_out_chk #(
+    .SPARSE(SPARSE)
+) u_out_chk (
     .clk             (clk),
     .rst             (rst),
     .cfg_conv1       (cfg_conv1),
@@ -250,6 +305,9 @@ bind sk_out sk_out_chk u_out_chk (
     .dr_done         (dr_done),
     .dacc_rd_en      (dacc_rd_en),
     .dacc_rd_addr    (dacc_rd_addr),
+    .cnt_rd_en       (cnt_rd_en),
+    .cnt_rd_kb       (cnt_rd_kb),
+    .cnt_rd_guest    (cnt_rd_guest),
     .par_rd_en       (par_rd_en),
     .par_rd_addr     (par_rd_addr),
     .stg_wr_en       (stg_wr_en),
