@@ -125,6 +125,17 @@ dv/unit/cluster                        Accumulator words after every pass, n_kb 
                                        and made in the row skew and in the checksum
                                        column's chain, with the slot and syndrome of
                                        the first lane report
+dv/unit/cluster_sparse                 Sparse build: random lists per array (kb,
+                                       guest and cb in list order, up to 3 chunks),
+                                       1 to 4 slots, back-to-back passes on
+                                       alternating halves, every accumulator word
+                                       (lanes, checksum lane, count, words not
+                                       written) against the sum of U x V in the
+                                       testbench; blocks back to back, first read
+                                       and ``sw_done`` cycles, ``cl_rd_pass`` on
+                                       every return, single-bit flips in bank
+                                       codewords corrected, a partial sum flip
+                                       reported by its own array
 dv/unit/out                            3x3 and 1x1 drains against the interface
                                        specification's post-processing written again
                                        in the testbench: every staging word written

@@ -887,3 +887,84 @@ first, then address and tag checks, then a staging double error, and drops a
 second fault found in the same cycle. The sequencer logs a report with the
 tile of the slot and acts on it. A report charges no pass other than the one
 listed, so a failure never holds back the commit of another pass.
+
+4.14 Sparse accumulate (sk_seq, sk_spad and sk_cluster)
+-------------------------------------------------------
+
+In the sparse build the shared issue of section 4.10 is idle, and each array
+walks its own block list. The sequencer sends one chunk command per pass and
+chunk (``sw_*``). The cluster takes a command when ``sw_ready`` is high and
+answers it with one ``sw_done`` pulse once every array has read the bank words
+of its last block of the chunk. Only one command is held at a time.
+
+Each array keeps a queue of 4 list entries read ahead of its walk. A command
+with ``sw_first`` drops the queue, the reads in flight and the
+first-write flags, and the walk starts again at entry 0. An entry belongs to
+the chunk when its cb shifted right by 3 equals ``sw_chunk``. The array
+takes its entries of the chunk in list order, with no cycle between blocks,
+and is done at the first entry of a later chunk or at ``sd_len``. An array
+with no entry in the chunk is done at once.
+
+A block at list index n reads bank words 4 n + q for q = 0 to 3 in 4
+consecutive cycles. Row q is decoded as it returns, and its checksum weight
+is summed from the decoder output before any register. Row q + 4 waits 4
+cycles as a codeword and is decoded in the same way. The table below gives
+the cycle of each step of row or slot q, counted from the bank read of word
+q of its block.
+
+==========================================  =======
+Step                                        Cycle
+==========================================  =======
+Bank read ``wb_rd_*``                       0
+Row q at the array's load port A            3
+V read of slot q (``svb_rd_*``)             5
+Row q + 4 at port B, slot q at the array    7
+Accumulator read (``sacc_rd_*``)            23
+Accumulator write (``sacc_wr_*``)           26
+==========================================  =======
+
+The 4 slots of a block therefore enter the array in the 4 cycles after the
+next block's port A rows, and slot 0 carries the swap. Port B lags port A by
+4 cycles, so every row is loaded into its shadow register between the swap
+of the block before and its own swap. Slots at or above ``sw_ntiles`` take
+their cycle without a V read and without a write.
+
+A block writes accumulator word ``s x 8 + kb_local`` (home) or ``(s + 4) x 8
++ kb_local`` (guest) of its own array. The first block of each (kb_local,
+guest) in the pass writes without reading. The same word can return 4 cycles
+later, before its write is visible to the read, so the accumulate stage
+holds each written word for 3 cycles and uses it in place of the read data
+when the half and address match.
+
+The chunk timing seen at the ports is listed below. Cycle 0 is the cycle in
+which the command is taken.
+
+==============================================  =============================
+Event                                           Cycle
+==============================================  =============================
+First bank read, command without ``sw_first``   2
+First bank read, command with ``sw_first``      6
+``sw_done``                                     2 cycles after the last bank
+                                                read of the chunk, or cycle 2
+                                                when no array has a block
+``sw_ready`` low                                From the take to ``sw_done``,
+                                                and for 3 cycles after any
+                                                bank read
+``cl_pass_done``                                25 cycles after ``sw_done`` of
+                                                the chunk with ``sw_last``
+==============================================  =============================
+
+The 3 cycles after a bank read keep the list reads of a new pass from
+returning in the same cycle as V data of the pass before. ``cl_rd_pass``
+then names exactly one pass in every cycle, the pass of the list, bank and V
+reads whose data the scratchpad returns. ``cl_acc_pass`` names the pass of
+the accumulator reads returning, as in the dense build.
+
+The accumulate tag parity covers the first flag, the accumulator address
+with its guest bit, the half, the pass and the pass end, and is checked at
+the accumulator read, at the add and on the write register of every array.
+Each walker also checks the parity of its bank address and of its V read
+address where they are presented. Such a failure is reported with source
+``SK_SRC_ACC_TAG``, kind address, and syndrome bit 3 (bank address) or bit 4
+(V address). Lane and V parity reports name the array and the slot of the
+failing item.

@@ -11,6 +11,10 @@ module sk_array (
     wrow_idx,
     wrow_u,
     wrow_uc,
+    wrowb_valid,
+    wrowb_idx,
+    wrowb_u,
+    wrowb_uc,
     lanes,
     vpar_fail
 );
@@ -19,7 +23,11 @@ module sk_array (
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Sparse build: rows 0 to 3 load from port A and rows 4 to 7 from port B
+  parameter integer SPARSE = 0;
+
   localparam integer ROW_W = $clog2(SK_NROW);
+  localparam integer HALF_ROWS = SK_NROW / 2;
 
   input wire clk;
   input wire rst;
@@ -30,6 +38,10 @@ module sk_array (
   input wire [ROW_W-1:0] wrow_idx;
   input wire [SK_NCOL*SK_U_W-1:0] wrow_u;
   input wire [SK_UC_W-1:0] wrow_uc;
+  input wire wrowb_valid;
+  input wire [ROW_W-1:0] wrowb_idx;
+  input wire [SK_NCOL*SK_U_W-1:0] wrowb_u;
+  input wire [SK_UC_W-1:0] wrowb_uc;
   output wire [SK_NLANE*SK_ACC_W-1:0] lanes;
   output wire [SK_NROW-1:0] vpar_fail;
 
@@ -182,13 +194,106 @@ module sk_array (
   endgenerate
 
   // ===========================================================================
+  // Port B load delay and column delay lines
+  // ===========================================================================
+  // Port B mirrors port A's load delay and column delay lines. The
+  // sequencing of the two ports lives in the walker, which presents row
+  // q + 4 on port B four cycles after row q on port A.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by rows 4 to 7 in the sparse build only
+  wire [      SK_NLANE-1:0] stage_valid_b;
+  wire [         ROW_W-1:0] stage_idx_b   [0:SK_NLANE-1];
+  wire [SK_NCOL*SK_U_W-1:0] col_u_load_b;
+  wire [       SK_UC_W-1:0] col_uc_load_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (SPARSE != 0) begin : g_port_b
+      reg [SK_NLANE-1:1] load_valid_b_reg;
+      reg [   ROW_W-1:0] load_idx_b_reg   [1:SK_NLANE-1];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          load_valid_b_reg <= {(SK_NLANE - 1) {1'b0}};
+        end else begin
+          load_valid_b_reg <= stage_valid_b[SK_NLANE-2:0];
+        end
+      end
+
+      always @(posedge clk) begin : load_idx_b_shift
+        integer stage;
+
+        for (stage = 1; stage < SK_NLANE; stage = stage + 1) begin
+          load_idx_b_reg[stage] <= stage_idx_b[stage-1];
+        end
+      end
+
+      assign stage_valid_b  = {load_valid_b_reg, wrowb_valid};
+      assign stage_idx_b[0] = wrowb_idx;
+
+      for (j = 1; j < SK_NLANE; j = j + 1) begin : g_stage_b
+        assign stage_idx_b[j] = load_idx_b_reg[j];
+      end
+
+      for (j = 0; j < SK_NLANE; j = j + 1) begin : g_wcol_b
+        localparam integer WEIGHT_W = (j < SK_NCOL) ? SK_U_W : SK_UC_W;
+
+        wire [WEIGHT_W-1:0] col_in;
+        wire [WEIGHT_W-1:0] col_delayed;
+
+        if (j == 0) begin : g_direct
+          assign col_delayed = col_in;
+        end else begin : g_delay
+          reg [WEIGHT_W-1:0] w_delay_reg[0:j-1];
+
+          always @(posedge clk) begin : w_delay_shift
+            integer step;
+
+            w_delay_reg[0] <= col_in;
+            for (step = 1; step < j; step = step + 1) begin
+              w_delay_reg[step] <= w_delay_reg[step-1];
+            end
+          end
+
+          assign col_delayed = w_delay_reg[j-1];
+        end
+
+        if (j < SK_NCOL) begin : g_data
+          assign col_in = wrowb_u[j*SK_U_W+:SK_U_W];
+          assign col_u_load_b[j*SK_U_W+:SK_U_W] = col_delayed;
+        end else begin : g_sum
+          assign col_in = wrowb_uc;
+          assign col_uc_load_b = col_delayed;
+        end
+      end
+    end else begin : g_no_port_b
+      /* verilator lint_off UNUSEDSIGNAL */  // port B exists for the sparse build only
+      wire unused_b = ^{wrowb_valid, wrowb_idx, wrowb_u, wrowb_uc};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign stage_valid_b = {SK_NLANE{1'b0}};
+      assign col_u_load_b  = {(SK_NCOL * SK_U_W) {1'b0}};
+      assign col_uc_load_b = {SK_UC_W{1'b0}};
+
+      for (j = 0; j < SK_NLANE; j = j + 1) begin : g_stage_b
+        assign stage_idx_b[j] = {ROW_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
   // PE grid
   // ===========================================================================
   // psum_link[i][j] enters PE (i, j) from above; row SK_NROW holds the
   // column outputs.
-  wire [SK_ACC_W-1:0] psum_link [  0:SK_NROW] [0:SK_NCOL];
-  wire [ SK_VE_W-1:0] v_end     [0:SK_NROW-1];
-  wire [ SK_NROW-1:0] valid_end;
+  wire [        SK_ACC_W-1:0] psum_link [  0:SK_NROW] [0:SK_NCOL];
+  wire [         SK_VE_W-1:0] v_end     [0:SK_NROW-1];
+  wire [         SK_NROW-1:0] valid_end;
+
+  // Shadow load and swap of every PE, row-major, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SK_NROW*SK_NLANE-1:0] pe_load;
+  wire [SK_NROW*SK_NLANE-1:0] pe_swap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (j = 0; j < SK_NLANE; j = j + 1) begin : g_top
@@ -215,15 +320,30 @@ module sk_array (
         wire [WEIGHT_W-1:0] col_load;
         wire                swap_in;
 
-        assign w_load = stage_valid[j] && (stage_idx[j] == ROW_IDX);
+        if (SPARSE != 0 && i >= HALF_ROWS) begin : g_load_b
+          assign w_load = stage_valid_b[j] && (stage_idx_b[j] == ROW_IDX);
+        end else begin : g_load_a
+          assign w_load = stage_valid[j] && (stage_idx[j] == ROW_IDX);
+        end
 
         if (j < SK_NCOL) begin : g_data
-          assign col_load = col_u_load[j*SK_U_W+:SK_U_W];
-          assign swap_in  = swap_link[j];
+          if (SPARSE != 0 && i >= HALF_ROWS) begin : g_b
+            assign col_load = col_u_load_b[j*SK_U_W+:SK_U_W];
+          end else begin : g_a
+            assign col_load = col_u_load[j*SK_U_W+:SK_U_W];
+          end
+          assign swap_in = swap_link[j];
         end else begin : g_sum
-          assign col_load = col_uc_load;
-          assign swap_in  = sum_swap_reg[i+SK_NCOL];
+          if (SPARSE != 0 && i >= HALF_ROWS) begin : g_b
+            assign col_load = col_uc_load_b;
+          end else begin : g_a
+            assign col_load = col_uc_load;
+          end
+          assign swap_in = sum_swap_reg[i+SK_NCOL];
         end
+
+        assign pe_load[i*SK_NLANE+j] = w_load;
+        assign pe_swap[i*SK_NLANE+j] = swap_in;
 
         sk_pe #(
             .WEIGHT_W(WEIGHT_W)

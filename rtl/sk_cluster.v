@@ -32,12 +32,41 @@ module sk_cluster (
     cl_err_kind,
     cl_err_slot,
     cl_err_syndrome,
-    cl_err_pass
+    cl_err_pass,
+    sw_valid,
+    sw_ready,
+    sw_first,
+    sw_last,
+    sw_chunk,
+    sw_ntiles,
+    sw_v_half,
+    sw_acc_half,
+    sw_pass,
+    sw_done,
+    sd_len,
+    bl_rd_en,
+    bl_rd_addr,
+    bl_rd_data,
+    wb_rd_en,
+    wb_rd_addr,
+    wb_rd_data,
+    svb_rd_en,
+    svb_rd_half,
+    svb_rd_guest,
+    svb_rd_addr,
+    sacc_rd_en,
+    sacc_rd_addr,
+    sacc_wr_en,
+    sacc_wr_addr,
+    cl_rd_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Sparse build: list walk per array in place of the shared issue
+  parameter integer SPARSE = 0;
 
   localparam integer ROW_W = $clog2(SK_NROW);
   localparam integer KB_W = $clog2(SK_NKB_MAX);
@@ -84,6 +113,32 @@ module sk_cluster (
   output wire [SK_SLOT_W-1:0] cl_err_slot;
   output wire [31:0] cl_err_syndrome;
   output wire [SK_PASS_W-1:0] cl_err_pass;
+  input wire sw_valid;
+  output wire sw_ready;
+  input wire sw_first;
+  input wire sw_last;
+  input wire [SK_CHUNK_W-1:0] sw_chunk;
+  input wire [2:0] sw_ntiles;
+  input wire sw_v_half;
+  input wire sw_acc_half;
+  input wire [SK_PASS_W-1:0] sw_pass;
+  output wire sw_done;
+  input wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
+  output wire [SK_NARR-1:0] bl_rd_en;
+  output wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
+  input wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
+  output wire [SK_NARR-1:0] wb_rd_en;
+  output wire [SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
+  input wire [SK_NARR*SK_WB_CW-1:0] wb_rd_data;
+  output wire [SK_NARR-1:0] svb_rd_en;
+  output wire svb_rd_half;
+  output wire [SK_NARR-1:0] svb_rd_guest;
+  output wire [SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
+  output wire [SK_NARR-1:0] sacc_rd_en;
+  output wire [SK_NARR*SK_ACCB_AW-1:0] sacc_rd_addr;
+  output wire [SK_NARR-1:0] sacc_wr_en;
+  output wire [SK_NARR*SK_ACCB_AW-1:0] sacc_wr_addr;
+  output wire [SK_PASS_W-1:0] cl_rd_pass;
 
   genvar p;
 
@@ -147,23 +202,41 @@ module sk_cluster (
   // ===========================================================================
   // Arrays
   // ===========================================================================
-  wire [SK_NARR*LANES_W-1:0] lanes;
-  wire [SK_NARR*SK_NROW-1:0] vpar_fail;
+  wire [       SK_NARR*LANES_W-1:0] lanes;
+  wire [       SK_NARR*SK_NROW-1:0] vpar_fail;
+
+  // Array inputs, from the shared issue (dense) or the walkers (sparse)
+  wire [               SK_NARR-1:0] arr_in_valid;
+  wire [               SK_NARR-1:0] arr_in_swap;
+  wire [               SK_NARR-1:0] arr_wrow_valid;
+  wire [         SK_NARR*ROW_W-1:0] arr_wrow_idx;
+  wire [SK_NARR*SK_NCOL*SK_U_W-1:0] arr_wrow_u;
+  wire [       SK_NARR*SK_UC_W-1:0] arr_wrow_uc;
+  wire [               SK_NARR-1:0] arr_wrowb_valid;
+  wire [         SK_NARR*ROW_W-1:0] arr_wrowb_idx;
+  wire [SK_NARR*SK_NCOL*SK_U_W-1:0] arr_wrowb_u;
+  wire [       SK_NARR*SK_UC_W-1:0] arr_wrowb_uc;
 
   generate
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_array
-      sk_array u_array (
-          .clk       (clk),
-          .rst       (rst),
-          .in_valid  (cl_in_valid),
-          .in_swap   (cl_in_swap),
-          .in_v      (cl_in_v[p*SK_VB_DW+:SK_VB_DW]),
-          .wrow_valid(wrow_valid),
-          .wrow_idx  (wrow_idx),
-          .wrow_u    (wrow_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
-          .wrow_uc   (wrow_uc[p*SK_UC_W+:SK_UC_W]),
-          .lanes     (lanes[p*LANES_W+:LANES_W]),
-          .vpar_fail (vpar_fail[p*SK_NROW+:SK_NROW])
+      sk_array #(
+          .SPARSE(SPARSE)
+      ) u_array (
+          .clk        (clk),
+          .rst        (rst),
+          .in_valid   (arr_in_valid[p]),
+          .in_swap    (arr_in_swap[p]),
+          .in_v       (cl_in_v[p*SK_VB_DW+:SK_VB_DW]),
+          .wrow_valid (arr_wrow_valid[p]),
+          .wrow_idx   (arr_wrow_idx[p*ROW_W+:ROW_W]),
+          .wrow_u     (arr_wrow_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
+          .wrow_uc    (arr_wrow_uc[p*SK_UC_W+:SK_UC_W]),
+          .wrowb_valid(arr_wrowb_valid[p]),
+          .wrowb_idx  (arr_wrowb_idx[p*ROW_W+:ROW_W]),
+          .wrowb_u    (arr_wrowb_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
+          .wrowb_uc   (arr_wrowb_uc[p*SK_UC_W+:SK_UC_W]),
+          .lanes      (lanes[p*LANES_W+:LANES_W]),
+          .vpar_fail  (vpar_fail[p*SK_NROW+:SK_NROW])
       );
     end
   endgenerate
@@ -171,25 +244,43 @@ module sk_cluster (
   // ===========================================================================
   // Accumulate stage
   // ===========================================================================
-  wire [         SK_NARR-1:0] lane_fail;
-  wire [SK_NARR*SK_ACC_W-1:0] lane_syndrome;
-  wire [       SK_SLOT_W-1:0] lane_slot;
-  wire [       SK_PASS_W-1:0] lane_pass;
-  wire [                 2:0] tag_fail;
-  wire [       SK_SLOT_W-1:0] tag_fail_slot;
-  wire [       SK_PASS_W-1:0] tag_fail_pass;
+  wire [           SK_NARR-1:0] lane_fail;
+  wire [  SK_NARR*SK_ACC_W-1:0] lane_syndrome;
+  /* verilator lint_off UNUSEDSIGNAL */  // lane_slots carries the same slot in the dense build
+  wire [         SK_SLOT_W-1:0] lane_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         SK_PASS_W-1:0] lane_pass;
+  wire [                   2:0] tag_fail;
+  wire [         SK_SLOT_W-1:0] tag_fail_slot;
+  wire [         SK_PASS_W-1:0] tag_fail_pass;
 
-  sk_acc_stage u_acc_stage (
+  wire                          acc_issue_valid;
+  wire [         SK_SLOT_W-1:0] acc_issue_slot;
+  wire [              KB_W-1:0] acc_issue_kb;
+  wire                          acc_issue_first;
+  wire                          acc_issue_last;
+  wire                          acc_issue_half;
+  wire [         SK_PASS_W-1:0] acc_issue_pass;
+  wire                          acc_issue_par;
+  wire [           SK_NARR-1:0] item_issue_valid;
+  wire [SK_NARR*SK_ACCB_AW-1:0] item_issue_addr;
+  wire [           SK_NARR-1:0] item_issue_first;
+  wire [           SK_NARR-1:0] item_issue_par;
+  wire [ SK_NARR*SK_SLOT_W-1:0] lane_slots;
+
+  sk_acc_stage #(
+      .SPARSE(SPARSE)
+  ) u_acc_stage (
       .clk          (clk),
       .rst          (rst),
-      .issue_valid  (tag_valid_reg[ISSUE_LAT]),
-      .issue_slot   (tag_slot_reg[ISSUE_LAT]),
-      .issue_kb     (tag_kb_reg[ISSUE_LAT]),
-      .issue_first  (tag_first_reg[ISSUE_LAT]),
-      .issue_last   (tag_last_reg[ISSUE_LAT]),
-      .issue_half   (tag_half_reg[ISSUE_LAT]),
-      .issue_pass   (tag_pass_reg[ISSUE_LAT]),
-      .issue_par    (tag_par_reg[ISSUE_LAT]),
+      .issue_valid  (acc_issue_valid),
+      .issue_slot   (acc_issue_slot),
+      .issue_kb     (acc_issue_kb),
+      .issue_first  (acc_issue_first),
+      .issue_last   (acc_issue_last),
+      .issue_half   (acc_issue_half),
+      .issue_pass   (acc_issue_pass),
+      .issue_par    (acc_issue_par),
       .lanes        (lanes),
       .acc_rd_en    (acc_rd_en),
       .acc_rd_half  (acc_rd_half),
@@ -207,8 +298,323 @@ module sk_cluster (
       .lane_pass    (lane_pass),
       .tag_fail     (tag_fail),
       .tag_fail_slot(tag_fail_slot),
-      .tag_fail_pass(tag_fail_pass)
+      .tag_fail_pass(tag_fail_pass),
+      .sissue_valid (item_issue_valid),
+      .sissue_addr  (item_issue_addr),
+      .sissue_first (item_issue_first),
+      .sissue_par   (item_issue_par),
+      .sacc_rd_en   (sacc_rd_en),
+      .sacc_rd_addr (sacc_rd_addr),
+      .sacc_wr_en   (sacc_wr_en),
+      .sacc_wr_addr (sacc_wr_addr),
+      .slane_slot   (lane_slots)
   );
+
+  // ===========================================================================
+  // Issue by build
+  // ===========================================================================
+  // Walker address failures (sparse build): bank address in syndrome bit 3,
+  // V address in bit 4
+  wire [                  1:0] walk_fail;
+  wire [        SK_PASS_W-1:0] walk_fail_pass;
+  wire [SK_NARR*SK_SLOT_W-1:0] vpar_slots;
+  wire [        SK_PASS_W-1:0] vpar_pass;
+
+  generate
+    if (SPARSE == 0) begin : g_dense
+      assign arr_in_valid     = {SK_NARR{cl_in_valid}};
+      assign arr_in_swap      = {SK_NARR{cl_in_swap}};
+      assign arr_wrow_valid   = {SK_NARR{wrow_valid}};
+      assign arr_wrow_idx     = {SK_NARR{wrow_idx}};
+      assign arr_wrow_u       = wrow_u;
+      assign arr_wrow_uc      = wrow_uc;
+      assign arr_wrowb_valid  = {SK_NARR{1'b0}};
+      assign arr_wrowb_idx    = {(SK_NARR * ROW_W) {1'b0}};
+      assign arr_wrowb_u      = {(SK_NARR * SK_NCOL * SK_U_W) {1'b0}};
+      assign arr_wrowb_uc     = {(SK_NARR * SK_UC_W) {1'b0}};
+
+      assign acc_issue_valid  = tag_valid_reg[ISSUE_LAT];
+      assign acc_issue_slot   = tag_slot_reg[ISSUE_LAT];
+      assign acc_issue_kb     = tag_kb_reg[ISSUE_LAT];
+      assign acc_issue_first  = tag_first_reg[ISSUE_LAT];
+      assign acc_issue_last   = tag_last_reg[ISSUE_LAT];
+      assign acc_issue_half   = tag_half_reg[ISSUE_LAT];
+      assign acc_issue_pass   = tag_pass_reg[ISSUE_LAT];
+      assign acc_issue_par    = tag_par_reg[ISSUE_LAT];
+      assign item_issue_valid = {SK_NARR{1'b0}};
+      assign item_issue_addr  = {(SK_NARR * SK_ACCB_AW) {1'b0}};
+      assign item_issue_first = {SK_NARR{1'b0}};
+      assign item_issue_par   = {SK_NARR{1'b0}};
+
+      assign vpar_slots       = {SK_NARR{tag_slot_reg[VPAR_LAT]}};
+      assign vpar_pass        = tag_pass_reg[VPAR_LAT];
+      assign walk_fail        = 2'b00;
+      assign walk_fail_pass   = {SK_PASS_W{1'b0}};
+
+      assign sw_ready         = 1'b0;
+      assign sw_done          = 1'b0;
+      assign bl_rd_en         = {SK_NARR{1'b0}};
+      assign bl_rd_addr       = {(SK_NARR * SK_BL_AW) {1'b0}};
+      assign wb_rd_en         = {SK_NARR{1'b0}};
+      assign wb_rd_addr       = {(SK_NARR * SK_WB_AW) {1'b0}};
+      assign svb_rd_en        = {SK_NARR{1'b0}};
+      assign svb_rd_half      = 1'b0;
+      assign svb_rd_guest     = {SK_NARR{1'b0}};
+      assign svb_rd_addr      = {(SK_NARR * SK_SVB_AW) {1'b0}};
+      assign cl_rd_pass       = {SK_PASS_W{1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // the chunk command and its ports exist for the sparse build only
+      wire unused_sparse = ^{sw_valid, sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half,
+                             sw_acc_half, sw_pass, sd_len, bl_rd_data, wb_rd_data};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_sparse
+      // Stages counted from the bank read of a slot's row: V read (5), array
+      // input (7), accumulate issue (22) and V parity flags (24)
+      localparam integer VRD_STAGE = 5;
+      localparam integer IN_STAGE = VRD_STAGE + SK_SPAD_RD_LAT;
+      localparam integer ACC_STAGE = IN_STAGE + ISSUE_LAT;
+      localparam integer VPAR_STAGE = IN_STAGE + VPAR_LAT;
+
+      // Chunk command
+      reg                   busy_reg;
+      reg                   start_reg;
+      reg                   done_reg;
+      reg                   cmd_first_reg;
+      reg                   cmd_last_reg;
+      reg  [SK_CHUNK_W-1:0] cmd_chunk_reg;
+      reg  [           2:0] cmd_ntiles_reg;
+      reg                   cmd_v_half_reg;
+      reg                   cmd_acc_half_reg;
+      reg  [ SK_PASS_W-1:0] cmd_pass_reg;
+
+      wire [   SK_NARR-1:0] walk_active;
+      wire [   SK_NARR-1:0] walk_rd_en;
+      wire [   SK_NARR-1:0] walk_waddr_fail;
+      wire [   SK_NARR-1:0] walk_vaddr_fail;
+      reg  [    IN_STAGE:1] any_rd_reg;
+
+      // A new command waits 3 cycles after the last bank read, so that the
+      // list reads of a new pass never return with V data of the pass before
+      // and cl_rd_pass names one pass per cycle.
+      wire                  recent_read = |any_rd_reg[3:1];
+      wire                  take = sw_valid & sw_ready;
+      wire                  chunk_end = busy_reg & ~start_reg & ~(|walk_active);
+      wire                  pass_end = chunk_end & cmd_last_reg;
+
+      assign sw_ready = ~rst & ~busy_reg & ~recent_read;
+      assign sw_done  = done_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_reg  <= 1'b0;
+          start_reg <= 1'b0;
+          done_reg  <= 1'b0;
+        end else begin
+          start_reg <= take;
+          done_reg  <= chunk_end;
+          if (take) begin
+            busy_reg <= 1'b1;
+          end else if (chunk_end) begin
+            busy_reg <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take) begin
+          cmd_first_reg    <= sw_first;
+          cmd_last_reg     <= sw_last;
+          cmd_chunk_reg    <= sw_chunk;
+          cmd_ntiles_reg   <= sw_ntiles;
+          cmd_v_half_reg   <= sw_v_half;
+          cmd_acc_half_reg <= sw_acc_half;
+          cmd_pass_reg     <= sw_pass;
+        end
+      end
+
+      // Context of the reads, by stage. Every read of one cycle belongs to
+      // the command held in that cycle, so one shared copy serves all arrays.
+      reg [  ACC_STAGE:1] ctx_acc_half_reg;
+      reg [  ACC_STAGE:1] ctx_last_reg;
+      reg [  ACC_STAGE:1] ctx_par_reg;
+      reg [  VRD_STAGE:1] ctx_v_half_reg;
+      reg [          2:0] ctx_ntiles_reg   [1:VRD_STAGE-1];
+      reg [SK_PASS_W-1:0] ctx_pass_reg     [ 1:VPAR_STAGE];
+
+      always @(posedge clk) begin : ctx_control_shift
+        integer stage;
+
+        if (rst) begin
+          any_rd_reg   <= {IN_STAGE{1'b0}};
+          ctx_last_reg <= {ACC_STAGE{1'b0}};
+        end else begin
+          any_rd_reg[1]   <= |walk_rd_en;
+          ctx_last_reg[1] <= pass_end;
+          for (stage = 2; stage <= IN_STAGE; stage = stage + 1) begin
+            any_rd_reg[stage] <= any_rd_reg[stage-1];
+          end
+          for (stage = 2; stage <= ACC_STAGE; stage = stage + 1) begin
+            ctx_last_reg[stage] <= ctx_last_reg[stage-1];
+          end
+        end
+      end
+
+      always @(posedge clk) begin : ctx_shift
+        integer stage;
+
+        ctx_acc_half_reg[1] <= cmd_acc_half_reg;
+        ctx_par_reg[1]      <= ^{cmd_acc_half_reg, cmd_pass_reg, pass_end};
+        ctx_v_half_reg[1]   <= cmd_v_half_reg;
+        ctx_ntiles_reg[1]   <= cmd_ntiles_reg;
+        ctx_pass_reg[1]     <= cmd_pass_reg;
+        for (stage = 2; stage <= ACC_STAGE; stage = stage + 1) begin
+          ctx_acc_half_reg[stage] <= ctx_acc_half_reg[stage-1];
+          ctx_par_reg[stage]      <= ctx_par_reg[stage-1];
+        end
+        for (stage = 2; stage <= VRD_STAGE; stage = stage + 1) begin
+          ctx_v_half_reg[stage] <= ctx_v_half_reg[stage-1];
+        end
+        for (stage = 2; stage < VRD_STAGE; stage = stage + 1) begin
+          ctx_ntiles_reg[stage] <= ctx_ntiles_reg[stage-1];
+        end
+        for (stage = 2; stage <= VPAR_STAGE; stage = stage + 1) begin
+          ctx_pass_reg[stage] <= ctx_pass_reg[stage-1];
+        end
+      end
+
+      assign svb_rd_half = ctx_v_half_reg[VRD_STAGE];
+      assign cl_rd_pass  = any_rd_reg[IN_STAGE] ? ctx_pass_reg[IN_STAGE]
+                                                : ctx_pass_reg[SK_SPAD_RD_LAT];
+
+      // Walkers
+      wire [SK_NARR-1:0] walk_first;
+      wire [SK_NARR*SK_ACCB_AW-1:0] walk_addr;
+      wire [SK_NARR-1:0] walk_par;
+      wire [SK_NARR*SK_SLOT_W-1:0] walk_slot;
+
+      for (p = 0; p < SK_NARR; p = p + 1) begin : g_walk
+        sk_sparse_walk u_walk (
+            .clk         (clk),
+            .rst         (rst),
+            .start       (start_reg),
+            .start_first (cmd_first_reg),
+            .chunk       (cmd_chunk_reg),
+            .len         (sd_len[p*SK_BLKCNT_W+:SK_BLKCNT_W]),
+            .ntiles      (ctx_ntiles_reg[VRD_STAGE-1]),
+            .bl_rd_en    (bl_rd_en[p]),
+            .bl_rd_addr  (bl_rd_addr[p*SK_BL_AW+:SK_BL_AW]),
+            .bl_rd_data  (bl_rd_data[p*SK_BL_DW+:SK_BL_DW]),
+            .wb_rd_en    (walk_rd_en[p]),
+            .wb_rd_addr  (wb_rd_addr[p*SK_WB_AW+:SK_WB_AW]),
+            .wb_rd_data  (wb_rd_data[p*SK_WB_CW+:SK_WB_CW]),
+            .svb_rd_en   (svb_rd_en[p]),
+            .svb_rd_guest(svb_rd_guest[p]),
+            .svb_rd_addr (svb_rd_addr[p*SK_SVB_AW+:SK_SVB_AW]),
+            .in_valid    (arr_in_valid[p]),
+            .in_swap     (arr_in_swap[p]),
+            .wrow_valid  (arr_wrow_valid[p]),
+            .wrow_idx    (arr_wrow_idx[p*ROW_W+:ROW_W]),
+            .wrow_u      (arr_wrow_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
+            .wrow_uc     (arr_wrow_uc[p*SK_UC_W+:SK_UC_W]),
+            .wrowb_valid (arr_wrowb_valid[p]),
+            .wrowb_idx   (arr_wrowb_idx[p*ROW_W+:ROW_W]),
+            .wrowb_u     (arr_wrowb_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
+            .wrowb_uc    (arr_wrowb_uc[p*SK_UC_W+:SK_UC_W]),
+            .item_first  (walk_first[p]),
+            .item_addr   (walk_addr[p*SK_ACCB_AW+:SK_ACCB_AW]),
+            .item_par    (walk_par[p]),
+            .item_slot   (walk_slot[p*SK_SLOT_W+:SK_SLOT_W]),
+            .active      (walk_active[p]),
+            .waddr_fail  (walk_waddr_fail[p]),
+            .vaddr_fail  (walk_vaddr_fail[p])
+        );
+      end
+
+      assign wb_rd_en = walk_rd_en;
+
+      // Item tags from the array input to the accumulate issue
+      reg [           SK_NARR-1:0] item_valid_reg[1:ISSUE_LAT];
+      reg [           SK_NARR-1:0] item_first_reg[1:ISSUE_LAT];
+      reg [           SK_NARR-1:0] item_par_reg  [1:ISSUE_LAT];
+      reg [SK_NARR*SK_ACCB_AW-1:0] item_addr_reg [1:ISSUE_LAT];
+      reg [ SK_NARR*SK_SLOT_W-1:0] item_slot_reg [ 1:VPAR_LAT];
+
+      always @(posedge clk) begin : item_valid_shift
+        integer stage;
+
+        if (rst) begin
+          for (stage = 1; stage <= ISSUE_LAT; stage = stage + 1) begin
+            item_valid_reg[stage] <= {SK_NARR{1'b0}};
+          end
+        end else begin
+          item_valid_reg[1] <= arr_in_valid;
+          for (stage = 2; stage <= ISSUE_LAT; stage = stage + 1) begin
+            item_valid_reg[stage] <= item_valid_reg[stage-1];
+          end
+        end
+      end
+
+      always @(posedge clk) begin : item_shift
+        integer stage;
+
+        item_first_reg[1] <= walk_first;
+        item_par_reg[1]   <= walk_par;
+        item_addr_reg[1]  <= walk_addr;
+        item_slot_reg[1]  <= walk_slot;
+        for (stage = 2; stage <= ISSUE_LAT; stage = stage + 1) begin
+          item_first_reg[stage] <= item_first_reg[stage-1];
+          item_par_reg[stage]   <= item_par_reg[stage-1];
+          item_addr_reg[stage]  <= item_addr_reg[stage-1];
+        end
+        for (stage = 2; stage <= VPAR_LAT; stage = stage + 1) begin
+          item_slot_reg[stage] <= item_slot_reg[stage-1];
+        end
+      end
+
+      assign acc_issue_valid  = 1'b0;
+      assign acc_issue_slot   = {SK_SLOT_W{1'b0}};
+      assign acc_issue_kb     = {KB_W{1'b0}};
+      assign acc_issue_first  = 1'b0;
+      assign acc_issue_last   = ctx_last_reg[ACC_STAGE];
+      assign acc_issue_half   = ctx_acc_half_reg[ACC_STAGE];
+      assign acc_issue_pass   = ctx_pass_reg[ACC_STAGE];
+      assign acc_issue_par    = ctx_par_reg[ACC_STAGE];
+      assign item_issue_valid = item_valid_reg[ISSUE_LAT];
+      assign item_issue_addr  = item_addr_reg[ISSUE_LAT];
+      assign item_issue_first = item_first_reg[ISSUE_LAT];
+      assign item_issue_par   = item_par_reg[ISSUE_LAT];
+
+      assign vpar_slots       = item_slot_reg[VPAR_LAT];
+      assign vpar_pass        = ctx_pass_reg[VPAR_STAGE];
+
+      // Walker address failures: the bank address check is one stage after
+      // the read and the V address check one stage after the V read
+      reg [1:0] walk_fail_reg;
+      reg [SK_PASS_W-1:0] walk_fail_pass_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          walk_fail_reg <= 2'b00;
+        end else begin
+          walk_fail_reg <= {|walk_vaddr_fail, |walk_waddr_fail};
+        end
+      end
+
+      always @(posedge clk) begin
+        walk_fail_pass_reg <= (|walk_waddr_fail) ? ctx_pass_reg[1] : ctx_pass_reg[VRD_STAGE+1];
+      end
+
+      assign walk_fail      = walk_fail_reg;
+      assign walk_fail_pass = walk_fail_pass_reg;
+
+      /* verilator lint_off UNUSEDSIGNAL */  // the shared issue carries nothing in the sparse build
+      wire unused_dense = ^{cl_in_valid, cl_in_swap, wrow_valid, wrow_idx, wrow_u, wrow_uc,
+                            tag_valid_reg, tag_first_reg, tag_last_reg, tag_half_reg, tag_par_reg,
+                            tag_kb_reg[ISSUE_LAT], tag_slot_reg[VPAR_LAT], tag_pass_reg[VPAR_LAT],
+                            tag_slot_reg[ISSUE_LAT], tag_pass_reg[ISSUE_LAT]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // ===========================================================================
   // Fault report
@@ -246,10 +652,19 @@ module sk_cluster (
         err_valid_next    = 1'b1;
         err_src_next      = array[SK_SRC_W-1:0];
         err_kind_next     = SK_KIND_VPAR;
-        err_slot_next     = tag_slot_reg[VPAR_LAT];
+        err_slot_next     = vpar_slots[array*SK_SLOT_W+:SK_SLOT_W];
         err_syndrome_next = {{(32 - SK_NROW) {1'b0}}, vpar_fail[array*SK_NROW+:SK_NROW]};
-        err_pass_next     = tag_pass_reg[VPAR_LAT];
+        err_pass_next     = vpar_pass;
       end
+    end
+
+    if (|walk_fail) begin
+      err_valid_next    = 1'b1;
+      err_src_next      = SK_SRC_ACC_TAG;
+      err_kind_next     = SK_KIND_ADDR;
+      err_slot_next     = {SK_SLOT_W{1'b0}};
+      err_syndrome_next = {27'd0, walk_fail, 3'd0};
+      err_pass_next     = walk_fail_pass;
     end
 
     if (|tag_fail) begin
@@ -266,7 +681,7 @@ module sk_cluster (
         err_valid_next    = 1'b1;
         err_src_next      = array[SK_SRC_W-1:0];
         err_kind_next     = SK_KIND_LANE;
-        err_slot_next     = lane_slot;
+        err_slot_next     = lane_slots[array*SK_SLOT_W+:SK_SLOT_W];
         err_syndrome_next = lane_syndrome[array*SK_ACC_W+:SK_ACC_W];
         err_pass_next     = lane_pass;
       end

@@ -8,6 +8,7 @@ rtl/sk_secded_word.v
 rtl/sk_fifo.v
 rtl/sk_acc_stage.v
 rtl/sk_array.v
+rtl/sk_sparse_walk.v
 rtl/sk_cluster.v
 rtl/sk_dma.v
 rtl/sk_dma_act.v

@@ -19,9 +19,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank xform cluster out seq
+.PHONY: all secded spad_bank xform cluster cluster_sparse out seq
 
-all: secded spad_bank xform cluster out seq
+all: secded spad_bank xform cluster cluster_sparse out seq
 
 # Each run must exit 0 and print its tally with no failure
 define run_unit
@@ -49,10 +49,21 @@ xform:
 
 cluster:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster -Mdir $(BUILD)/cluster \
-	  rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_cluster.v \
-	  rtl/chk/sk_cluster_chk.sv dv/unit/cluster/tb_cluster.sv
+	  rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
+	  rtl/chk/sk_cluster_chk.sv rtl/chk/sk_array_chk.sv dv/unit/cluster/tb_cluster.sv
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster/rowan)
+
+# The sparse cluster's model is about 55 MB of C++, which takes over 20
+# minutes at the default -Os, so it is compiled at -O0.
+cluster_sparse:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster_sparse \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -Mdir $(BUILD)/cluster_sparse rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_enc.v \
+	  rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
+	  rtl/chk/sk_cluster_chk.sv rtl/chk/sk_array_chk.sv dv/unit/cluster_sparse/tb_cluster_sparse.sv
+	$(call run_unit,$(BUILD)/cluster_sparse/Vtb_cluster_sparse +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster_sparse/oak)
+	$(call run_unit,$(BUILD)/cluster_sparse/Vtb_cluster_sparse +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster_sparse/rowan)
 
 out:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -Mdir $(BUILD)/out \

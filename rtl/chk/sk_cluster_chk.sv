@@ -20,7 +20,12 @@ module sk_cluster_chk (
     cl_err_valid,
     cl_err_src,
     cl_err_kind,
-    cl_err_slot
+    cl_err_slot,
+    sw_valid,
+    sw_ready,
+    sw_done,
+    sacc_rd_en,
+    sacc_wr_en
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
@@ -29,6 +34,9 @@ module sk_cluster_chk (
 
   // Cycles from an item at the input to its accumulator write
   parameter int WRITE_LAT = 19;
+
+  // The shared issue and address rules below are those of the dense build
+  parameter int SPARSE = 0;
 
   localparam int KB_W = $clog2(SK_NKB_MAX);
   localparam int WORDS = 1 << SK_ACCB_AW;
@@ -53,6 +61,11 @@ module sk_cluster_chk (
   input logic [SK_SRC_W-1:0] cl_err_src;
   input logic [SK_KIND_W-1:0] cl_err_kind;
   input logic [SK_SLOT_W-1:0] cl_err_slot;
+  input logic sw_valid;
+  input logic sw_ready;
+  input logic sw_done;
+  input logic [SK_NARR-1:0] sacc_rd_en;
+  input logic [SK_NARR-1:0] sacc_wr_en;
 
   // ===========================================================================
   // Issue rules
@@ -79,7 +92,7 @@ module sk_cluster_chk (
   end
 
   a_return_spacing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     cl_in_valid |-> age[cl_in_acc_half][in_addr] >= RETURN_MIN);
 
   // ===========================================================================
@@ -124,22 +137,22 @@ module sk_cluster_chk (
   end
 
   a_write_per_item :
-  assert property (@(posedge clk) disable iff (rst) acc_wr_en == pipe_valid[WRITE_LAT]);
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0) acc_wr_en == pipe_valid[WRITE_LAT]);
 
   a_write_addr :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     acc_wr_en |-> acc_wr_addr == pipe_addr[WRITE_LAT] && acc_wr_half == pipe_half[WRITE_LAT]);
 
   a_pass_done :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     cl_pass_done == (pipe_valid[WRITE_LAT] && pipe_last[WRITE_LAT]));
 
   a_read_unless_first :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     acc_rd_en == (pipe_valid[READ_LAT] && !pipe_first[READ_LAT]));
 
   a_read_addr :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     acc_rd_en |-> acc_rd_addr == pipe_addr[READ_LAT] && acc_rd_half == pipe_half[READ_LAT]);
 
   // ===========================================================================
@@ -189,26 +202,58 @@ module sk_cluster_chk (
   end
 
   a_raw_past :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     !(acc_rd_en && wr_prev_en && wr_prev_half == acc_rd_half && wr_prev_addr == acc_rd_addr));
 
   a_raw_same :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     !(acc_rd_en && acc_wr_en && acc_wr_half == acc_rd_half && acc_wr_addr == acc_rd_addr));
 
   a_raw_pending_1 :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     !(acc_wr_en && rd_prev_en[1] && rd_prev_half[1] == acc_wr_half
         && rd_prev_addr[1] == acc_wr_addr));
 
   a_raw_pending_2 :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || SPARSE != 0)
     !(acc_wr_en && rd_prev_en[2] && rd_prev_half[2] == acc_wr_half
         && rd_prev_addr[2] == acc_wr_addr));
 
   c_fast_return :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst || SPARSE != 0)
     acc_rd_en && wr_age[acc_rd_half][acc_rd_addr] == SK_SLOTS - SK_SPAD_RD_LAT - 1);
+
+  // ===========================================================================
+  // Chunk commands (sparse build)
+  // ===========================================================================
+  // One command in flight: sw_done ends it, and no command is taken between
+  // a take and its sw_done.
+  logic chunk_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      chunk_open <= 1'b0;
+    end else if (sw_valid && sw_ready) begin
+      chunk_open <= 1'b1;
+    end else if (sw_done) begin
+      chunk_open <= 1'b0;
+    end
+  end
+
+  a_sw_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {sw_ready, sw_done, sacc_rd_en, sacc_wr_en}
+  ));
+
+  a_sw_done_in_chunk :
+  assert property (@(posedge clk) disable iff (rst) sw_done |-> chunk_open);
+
+  a_sw_one_open :
+  assert property (@(posedge clk) disable iff (rst) chunk_open |-> !sw_ready);
+
+  a_sparse_idle_dense :
+  assert property (@(posedge clk) disable iff (rst)
+    SPARSE == 0 |-> !sw_ready && !sw_done && sacc_rd_en == '0 && sacc_wr_en == '0);
 
   // ===========================================================================
   // Fault reports
@@ -238,7 +283,8 @@ module sk_cluster_chk (
 endmodule
 
 bind sk_cluster sk_cluster_chk #(
-    .WRITE_LAT(LANES_LAT + 1)
+    .WRITE_LAT(LANES_LAT + 1),
+    .SPARSE   (SPARSE)
 ) u_cluster_chk (
     .clk           (clk),
     .rst           (rst),
@@ -258,5 +304,10 @@ bind sk_cluster sk_cluster_chk #(
     .cl_err_valid  (cl_err_valid),
     .cl_err_src    (cl_err_src),
     .cl_err_kind   (cl_err_kind),
-    .cl_err_slot   (cl_err_slot)
+    .cl_err_slot   (cl_err_slot),
+    .sw_valid      (sw_valid),
+    .sw_ready      (sw_ready),
+    .sw_done       (sw_done),
+    .sacc_rd_en    (sacc_rd_en),
+    .sacc_wr_en    (sacc_wr_en)
 );

@@ -57,6 +57,23 @@ module tb_cluster;
   wire  [             SK_PASS_W-1:0] cl_err_pass;
   wire  [             SK_PASS_W-1:0] cl_acc_pass;
 
+  // Sparse-build ports, idle here
+  wire                               sw_ready;
+  wire                               sw_done;
+  wire  [               SK_NARR-1:0] bl_rd_en;
+  wire  [      SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
+  wire  [               SK_NARR-1:0] wb_rd_en;
+  wire  [      SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
+  wire  [               SK_NARR-1:0] svb_rd_en;
+  wire                               svb_rd_half;
+  wire  [               SK_NARR-1:0] svb_rd_guest;
+  wire  [     SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
+  wire  [               SK_NARR-1:0] sacc_rd_en;
+  wire  [    SK_NARR*SK_ACCB_AW-1:0] sacc_rd_addr;
+  wire  [               SK_NARR-1:0] sacc_wr_en;
+  wire  [    SK_NARR*SK_ACCB_AW-1:0] sacc_wr_addr;
+  wire  [             SK_PASS_W-1:0] cl_rd_pass;
+
   sk_cluster dut (
       .clk            (clk),
       .rst            (rst),
@@ -88,7 +105,33 @@ module tb_cluster;
       .cl_err_kind    (cl_err_kind),
       .cl_err_slot    (cl_err_slot),
       .cl_err_syndrome(cl_err_syndrome),
-      .cl_err_pass    (cl_err_pass)
+      .cl_err_pass    (cl_err_pass),
+      .sw_valid       (1'b0),
+      .sw_ready       (sw_ready),
+      .sw_first       (1'b0),
+      .sw_last        (1'b0),
+      .sw_chunk       ({SK_CHUNK_W{1'b0}}),
+      .sw_ntiles      (3'd0),
+      .sw_v_half      (1'b0),
+      .sw_acc_half    (1'b0),
+      .sw_pass        ({SK_PASS_W{1'b0}}),
+      .sw_done        (sw_done),
+      .sd_len         ({(SK_NARR * SK_BLKCNT_W) {1'b0}}),
+      .bl_rd_en       (bl_rd_en),
+      .bl_rd_addr     (bl_rd_addr),
+      .bl_rd_data     ({(SK_NARR * SK_BL_DW) {1'b0}}),
+      .wb_rd_en       (wb_rd_en),
+      .wb_rd_addr     (wb_rd_addr),
+      .wb_rd_data     ({(SK_NARR * SK_WB_CW) {1'b0}}),
+      .svb_rd_en      (svb_rd_en),
+      .svb_rd_half    (svb_rd_half),
+      .svb_rd_guest   (svb_rd_guest),
+      .svb_rd_addr    (svb_rd_addr),
+      .sacc_rd_en     (sacc_rd_en),
+      .sacc_rd_addr   (sacc_rd_addr),
+      .sacc_wr_en     (sacc_wr_en),
+      .sacc_wr_addr   (sacc_wr_addr),
+      .cl_rd_pass     (cl_rd_pass)
   );
 
   // ===========================================================================
