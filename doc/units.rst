@@ -871,7 +871,7 @@ Accumulator          as in the dense build     as in the dense build   1R1W per 
 The V fill writes through ``vb_wr_*`` as in the dense build, at address
 ``cb_local x 8 + slot`` with the slot below 4. The home RAM of array r takes
 the word of array r and its guest RAM the word of array r - 1 (modulo 16), both
-at ``{cb_local, slot}``. The port added for the sparse build is listed below.
+at ``{cb_local, slot}``. The ports added for the sparse build are listed below.
 
 ==================  ====  ========================  ==========================================
 Port                Dir   Width                     Use
