@@ -150,7 +150,15 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        and 1x1 write-out passes, written once at its
                                        NHWC address from the right staging byte,
                                        with partial tiles, random strides and piece
-                                       backpressure
+                                       backpressure. The sparse build of the bench
+                                       (SPARSE = 1) runs the same cases on 4-slot
+                                       drains, with home and guest words, expected
+                                       counts from a model of the decoder's count
+                                       port and a third of the words unreached and
+                                       filled with stale data; it adds a count
+                                       fault in a guest word, a lane fault in a
+                                       home word, a double error in a guest word
+                                       and a flip in the home and guest add
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill

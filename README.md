@@ -82,10 +82,12 @@ known-issues list gives the cause of each figure below 85%.
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
 
-The constraints hold no timing exception. One path fails: in sk_out the
-job-level input cfg_conv1, taken with the full 834 ps input delay, reaches
-the output transform's registers through the 1x1 row select at -341 ps
-(known issue out_conv1_input). The sk_regs, sk_seq, sk_dma and sk_out rows
+The constraints hold no timing exception. One path failed in the sk_out row:
+the job-level input cfg_conv1, taken with the full 834 ps input delay,
+reached the output transform's registers through the 1x1 row select at -341
+ps. The output unit now holds cfg_conv1 in a register loaded with each drain
+command, and the sk_out row has not been measured on that RTL yet (known
+issue out_conv1_input). The sk_regs, sk_seq, sk_dma and sk_out rows
 were measured on the present RTL (`make synth SYN_UNITS="sk_seq sk_dma
 sk_regs"` and `make synth SYN_UNITS=sk_out`), and the sk_xform row on
 the transform RTL with 1x1 layers and the window parity, just before the
