@@ -8,6 +8,7 @@ rtl/sk_secded_word.v
 rtl/sk_fifo.v
 rtl/sk_acc_stage.v
 rtl/sk_array.v
+rtl/sk_sparse_walk.v
 rtl/sk_cluster.v
 rtl/sk_dma.v
 rtl/sk_dma_act.v
@@ -28,6 +29,7 @@ rtl/sk_regs_check.v
 rtl/sk_requant.v
 rtl/sk_seq.v
 rtl/sk_seq_cfg.v
+rtl/sk_seq_chunk.v
 rtl/sk_seq_fill.v
 rtl/sk_seq_issue.v
 rtl/sk_seq_log.v
@@ -38,6 +40,7 @@ rtl/sk_seq_zwalk.v
 rtl/sk_spad.v
 rtl/sk_spad_bank.v
 rtl/sk_spad_port.v
+rtl/sk_spad_sparse.v
 rtl/sk_xform.v
 rtl/sk_xform_in.v
 rtl/sk_xform_wt.v

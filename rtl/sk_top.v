@@ -358,6 +358,7 @@ module sk_top #(
   wire [                SK_PASS_W-1:0] sw_pass;
   wire                                 sw_done;
   wire [                SK_PASS_W-1:0] cl_rd_pass;
+  wire                                 svb_rd_half;
   wire [                  SK_NARR-1:0] svb_rd_en;
   wire [                  SK_NARR-1:0] svb_rd_guest;
   wire [        SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
@@ -755,7 +756,7 @@ module sk_top #(
       .vb_wr_addr    (vb_wr_addr),
       .vb_wr_data    (vb_wr_data),
       .vb_rd_en      (vb_rd_en),
-      .vb_rd_half    (vb_rd_half),
+      .vb_rd_half    ((SPARSE != 0) ? svb_rd_half : vb_rd_half),
       .vb_rd_addr    (vb_rd_addr),
       .vb_rd_data    (vb_rd_data),
       .wt_wr_en      (wt_wr_en),
@@ -924,6 +925,7 @@ module sk_top #(
       .cl_rd_pass      (cl_rd_pass),
       .sd_len          (sd_len),
       .svb_rd_en       (svb_rd_en),
+      .svb_rd_half     (svb_rd_half),
       .svb_rd_guest    (svb_rd_guest),
       .svb_rd_addr     (svb_rd_addr),
       .wb_rd_en        (wb_rd_en),
@@ -1028,6 +1030,12 @@ module sk_top #(
           .cnt_rd_data  (cnt_rd_data)
       );
     end else begin : g_dense
+      // Decoder requests and count reads go nowhere in the dense build
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_sparse = &{1'b0, sd_valid, sd_first, sd_again, sd_kb0, sd_nkb, sd_rd_ready,
+                             sd_beat_valid, sd_beat_data, cnt_rd_en, cnt_rd_kb, cnt_rd_guest};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign sd_ready      = 1'b0;
       assign sd_done       = 1'b0;
       assign sd_err        = 1'b0;
