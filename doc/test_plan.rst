@@ -864,8 +864,8 @@ sparse_format                          The three stream errors, each in the seco
 sparse_wfmt                            A 3x3 descriptor with the other build's format
                                        and a 1x1 descriptor with WFMT 1 fail with
                                        BAD_FORMAT and move no data, then a 3x3 and a
-                                       1x1 job run (DR-12); also runs on the dense
-                                       build
+                                       1x1 job run (DR-12); also in the dense
+                                       build's list
 sparse_target                          The 56x56x64 to 64 layer, pad 1, with 410 of
                                        1,024 blocks stored at random places and no
                                        quota per position, memory latency 40 cycles:

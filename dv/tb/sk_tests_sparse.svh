@@ -577,6 +577,7 @@
     int unsigned kinds  [4] = '{SparseKindRam, SparseKindRam, SparseKindRam, SparseKindLane};
     string       guest_match = "guest";
     sk_fault     fault = new(env.sys);
+    bit          listed = 0;
 
     if (!sparse_build_needed("sparse_retry")) return;
     void'($value$plusargs("GUEST_V=%s", guest_match));
@@ -613,8 +614,13 @@
         default: ;
       endcase
       if (i < 3 && rams.size() == 0) begin
+        int count = sk_ram_scan("sk_tb_top.u_dut.u_spad");
         sk_report::fail($sformatf("%s: no RAM of that shape among the %0d under the scratchpad",
-                                  names[i], sk_ram_scan("sk_tb_top.u_dut.u_spad")));
+                                  names[i], count));
+        for (int r = 0; r < count && !listed; r++)
+        sk_report::note($sformatf("  %s: %0d words of %0d bits", sk_ram_path(r), sk_ram_depth(r),
+                                  sk_ram_width(r)));
+        listed = 1;
         continue;
       end
       if (i < 2) rams = '{rams[0]};

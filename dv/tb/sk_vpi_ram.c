@@ -72,18 +72,20 @@ static void ram_add(vpiHandle mem) {
 }
 
 // Generate scopes appear both as internal scopes and as modules here, so
-// children are taken once by name
+// children are taken once by name. This simulator iterates no vpiRegArray,
+// so unpacked arrays are found among the vpiReg items by their type.
 static void walk(vpiHandle scope) {
   static const int scope_kinds[] = {vpiInternalScope, vpiModule};
   vpiHandle       *children = NULL;
   char           **names = NULL;
   int              count = 0;
-  vpiHandle        iter = vpi_iterate(vpiRegArray, scope);
+  vpiHandle        iter = vpi_iterate(vpiReg, scope);
   vpiHandle        item;
 
   if (iter) {
     while ((item = vpi_scan(iter))) {
-      if (strcmp(vpi_get_str(vpiName, item), "mem") == 0) ram_add(item);
+      if (vpi_get(vpiType, item) == vpiRegArray && strcmp(vpi_get_str(vpiName, item), "mem") == 0)
+        ram_add(item);
     }
   }
 
