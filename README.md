@@ -78,18 +78,17 @@ known-issues list gives the cause of each figure below 85%.
 | sk_dma | 73,574 | 11,452 | 0 | +1,514 | +784 |
 | sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
 | sk_xform | 68,925 | 10,702 | 0 | +1,529 | +624 |
-| sk_out | 286,894 | 27,890 | 0 | +345 | -341 |
+| sk_out | 288,434 | 27,891 | 0 | +414 | +111 |
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
 
-The constraints hold no timing exception. One path failed in the sk_out row:
-the job-level input cfg_conv1, taken with the full 834 ps input delay,
-reached the output transform's registers through the 1x1 row select at -341
-ps. The output unit now holds cfg_conv1 in a register loaded with each drain
-command, and the sk_out row has not been measured on that RTL yet (known
-issue out_conv1_input). The sk_regs, sk_seq, sk_dma and sk_out rows
+The constraints hold no timing exception. The output unit holds the
+job-level input cfg_conv1 in a register loaded with each drain command, so
+the input no longer reaches the output transform's row selects. The sk_out
+row was measured with that register, before the sparse drain was added
+(`make synth SYN_UNITS=sk_out`). The sk_regs, sk_seq and sk_dma rows
 were measured on the present RTL (`make synth SYN_UNITS="sk_seq sk_dma
-sk_regs"` and `make synth SYN_UNITS=sk_out`), and the sk_xform row on
+sk_regs"`), and the sk_xform row on
 the transform RTL with 1x1 layers and the window parity, just before the
 shared SECDED word decoder gained error flags that the transform leaves
 unconnected (`make synth SYN_UNITS=sk_xform`). The sk_acc_stage RTL has not
