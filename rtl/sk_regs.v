@@ -142,7 +142,7 @@ module sk_regs (
 
   localparam [31:0] ID_VALUE = 32'h534B_0100;
   localparam [31:0] TIMEOUT_RESET = 32'h0001_0000;
-  localparam [3:0] BUILD_FORMATS = (SPARSE != 0) ? 4'b0010 : 4'b0001;
+  localparam [3:0] BUILD_FORMATS = (SPARSE != 0) ? 4'b0011 : 4'b0001;
   localparam [3:0] BUILD_OPS = 4'b0111;
   localparam [7:0] BUILD_ACT_LOG2 = SK_ACT_AW[7:0];
   localparam [7:0] BUILD_WT_LOG2 = SK_WT_AW[7:0];

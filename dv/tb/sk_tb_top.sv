@@ -189,6 +189,19 @@ module sk_tb_top #(
     finish_run();
   end
 
+  // Fault log trace for debugging, with +TRACE_LOG
+  bit trace_log;
+
+  initial trace_log = $test$plusargs("TRACE_LOG");
+
+  always @(posedge sys.clk) begin
+    if (trace_log && u_dut.u_seq.log_valid) begin
+      $display("[%0d] log: tile (%0d, %0d) source %0d kind %0d syndrome 0x%08h", sys.cycle,
+               u_dut.u_seq.log_tile_y, u_dut.u_seq.log_tile_x, u_dut.u_seq.log_src,
+               u_dut.u_seq.log_kind, u_dut.u_seq.log_syndrome);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
