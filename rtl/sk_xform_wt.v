@@ -50,21 +50,50 @@ module sk_xform_wt (
   // =========================================================================
   // Row tag
   // =========================================================================
-  reg [  SK_WX_LAT-1:0] valid_pipe_reg;
-  reg [3*SK_WX_LAT-1:0] idx_pipe_reg;
+  // The tag (valid and row index) carries a Hamming code and is corrected at
+  // the output. One index feeds the data and checksum columns of every array,
+  // so a wrong tag would move or drop a whole row with its checksum weight
+  // and leave the lane relation intact.
+  localparam integer TAG_W = 4;
+  localparam integer TAG_CHK_W = 3;
+
+  reg  [    TAG_W*SK_WX_LAT-1:0] tag_pipe_reg;
+  reg  [TAG_CHK_W*SK_WX_LAT-1:0] tag_chk_pipe_reg;
+
+  wire [              TAG_W-1:0] tag_in = {wx_row, wx_valid};
+  wire [          TAG_CHK_W-1:0] tag_chk_in;
+
+  assign tag_chk_in[0] = tag_in[0] ^ tag_in[1] ^ tag_in[3];
+  assign tag_chk_in[1] = tag_in[0] ^ tag_in[2] ^ tag_in[3];
+  assign tag_chk_in[2] = tag_in[1] ^ tag_in[2] ^ tag_in[3];
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_pipe_reg <= {SK_WX_LAT{1'b0}};
-      idx_pipe_reg   <= {3 * SK_WX_LAT{1'b0}};
+      tag_pipe_reg     <= {(TAG_W * SK_WX_LAT) {1'b0}};
+      tag_chk_pipe_reg <= {(TAG_CHK_W * SK_WX_LAT) {1'b0}};
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[SK_WX_LAT-2:0], wx_valid};
-      idx_pipe_reg   <= {idx_pipe_reg[3*(SK_WX_LAT-1)-1:0], wx_row};
+      tag_pipe_reg     <= {tag_pipe_reg[TAG_W*(SK_WX_LAT-1)-1:0], tag_in};
+      tag_chk_pipe_reg <= {tag_chk_pipe_reg[TAG_CHK_W*(SK_WX_LAT-1)-1:0], tag_chk_in};
     end
   end
 
-  assign wrow_valid = valid_pipe_reg[SK_WX_LAT-1];
-  assign wrow_idx   = idx_pipe_reg[3*SK_WX_LAT-1-:3];
+  // Correction
+  wire [    TAG_W-1:0] tag_out = tag_pipe_reg[TAG_W*SK_WX_LAT-1-:TAG_W];
+  wire [TAG_CHK_W-1:0] tag_chk_out = tag_chk_pipe_reg[TAG_CHK_W*SK_WX_LAT-1-:TAG_CHK_W];
+  wire [TAG_CHK_W-1:0] tag_syndrome;
+  wire [    TAG_W-1:0] tag_fix;
+
+  assign tag_syndrome[0] = tag_chk_out[0] ^ tag_out[0] ^ tag_out[1] ^ tag_out[3];
+  assign tag_syndrome[1] = tag_chk_out[1] ^ tag_out[0] ^ tag_out[2] ^ tag_out[3];
+  assign tag_syndrome[2] = tag_chk_out[2] ^ tag_out[1] ^ tag_out[2] ^ tag_out[3];
+
+  assign tag_fix[0] = (tag_syndrome == 3'd3);
+  assign tag_fix[1] = (tag_syndrome == 3'd5);
+  assign tag_fix[2] = (tag_syndrome == 3'd6);
+  assign tag_fix[3] = (tag_syndrome == 3'd7);
+
+  assign wrow_valid = tag_out[0] ^ tag_fix[0];
+  assign wrow_idx = tag_out[3:1] ^ tag_fix[3:1];
 
   // =========================================================================
   // Row decode

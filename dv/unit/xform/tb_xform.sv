@@ -15,6 +15,7 @@ module tb_xform;
   localparam int N_RESETS = 8;
   localparam int N_FAULTS = 240;
   localparam int N_WT_FAULTS = 80;
+  localparam int N_TAG_FAULTS = 96;
 
   // Region shapes: tiles wide, tiles high, bank columns, largest CB
   localparam int SHAPES = 5;
@@ -1001,6 +1002,32 @@ module tb_xform;
     repeat (SK_WX_LAT + 1) @(negedge clk);
   endtask
 
+  // Flip one bit of the row tag pipe (valid, index or check bit) at a
+  // random stage, whether or not that stage holds a row. The monitor above
+  // then sees the row as if no flip had happened.
+  localparam int TAG_W = 4;
+  localparam int TAG_CHK_W = 3;
+  int tag_flips[3];  // valid, index, check bit
+  int tag_flips_on_row = 0;
+
+  task automatic inject_tag();
+    int stage = rand_range(0, SK_WX_LAT - 1);
+    int field = rand_range(0, TAG_W + TAG_CHK_W - 1);
+    repeat (rand_range(1, 6)) @(negedge clk);
+    if (wx_hist[stage].valid) tag_flips_on_row++;
+    if (field < TAG_W) begin
+      int n = stage * TAG_W + field;
+      dut.u_wt.tag_pipe_reg[n] = ~dut.u_wt.tag_pipe_reg[n];
+      if (field == 0) tag_flips[0]++;
+      else tag_flips[1]++;
+    end else begin
+      int n = stage * TAG_CHK_W + field - TAG_W;
+      dut.u_wt.tag_chk_pipe_reg[n] = ~dut.u_wt.tag_chk_pipe_reg[n];
+      tag_flips[2]++;
+    end
+    repeat (SK_WX_LAT + 1) @(negedge clk);
+  endtask
+
   // =========================================================================
   // Fault injection
   // =========================================================================
@@ -1357,6 +1384,20 @@ module tb_xform;
       if (n % int'(W_COUNT) == 0) gen_layer((n / int'(W_COUNT)) % 2);
       inject_wt(wt_fault_t'(n % int'(W_COUNT)));
     end
+
+    // Bit flips in the row tag
+    for (int n = 0; n < N_TAG_FAULTS; n++) begin
+      if (n % 16 == 0) gen_layer((n / 16) % 2);
+      inject_tag();
+    end
+    check(tag_flips[0] > 0 && tag_flips[1] > 0 && tag_flips[2] > 0 && tag_flips_on_row > 0,
+          $sformatf(
+          "row tag flips: valid %0d, index %0d, check %0d, %0d on a row",
+          tag_flips[0],
+          tag_flips[1],
+          tag_flips[2],
+          tag_flips_on_row
+          ));
 
     wx_enable = 1'b0;
     repeat (8) @(negedge clk);
