@@ -4,7 +4,8 @@
 [tasks]
 order cut_walk cut_fill cut_log bounded bounded_40
 fields cut_walk cut_fill cut_log bounded bounded_48
-retry cut_walk cut_fill cut_log reach
+retry cut_walk cut_fill cut_log cut_quiet bounded bounded_32
+reach_third cut_walk cut_fill cut_log cut_quiet cover
 third cut_walk cut_fill cut_log induction
 rerun cut_walk cut_fill cut_log bounded bounded_40
 once cut_fill cut_log bounded bounded_48
@@ -13,8 +14,11 @@ stop cut_walk cut_fill reach
 [options]
 ~bounded: mode prove
 bounded: mode bmc
+cover: mode cover
 bounded_40: depth 40
 bounded_48: depth 48
+bounded_32: depth 32
+cover: depth 32
 induction: depth 8
 timeout 2400
 
@@ -22,9 +26,11 @@ timeout 2400
 reach: abc pdr
 induction: smtbmc yices
 bounded: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+~cut_quiet: read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+cut_quiet: read_slang -D FORMAL -D QUIET_CUT +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 prep -top sk_seq_formal
 
 # The pass walk, the fill commands and the log queue are free where a
@@ -34,6 +40,7 @@ flatten
 cut_walk: cutpoint w:u_seq.push_valid w:u_seq.push_ty0 w:u_seq.push_tx0 w:u_seq.push_ntiles w:u_seq.push_ly w:u_seq.push_lx w:u_seq.push_kb0 w:u_seq.push_nkb w:u_seq.push_act_seq w:u_seq.push_wt_seq w:u_seq.push_wt_last w:u_seq.push_act_last w:u_seq.walk_done
 cut_fill: cutpoint w:u_seq.act_done_seq w:u_seq.wt_done_seq w:u_seq.regions_done w:u_seq.af_valid w:u_seq.wf_valid
 cut_log: cutpoint w:u_seq.log_pending
+cut_quiet: cutpoint w:u_seq.quiet
 
 # Out-of-range part selects read as x; they are free values in the proof
 techmap t:$shiftx
@@ -44,6 +51,8 @@ order:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_w
 fields: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_order %d
 once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_tile_once %d */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
 retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d
+retry:  chformal -cover -remove
+reach_third: chformal -assert -remove
 third:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_third_stops %d
 rerun:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_no_rerun %d
 stop:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_stop_time %d

@@ -63,8 +63,14 @@ module sk_seq_formal (
   localparam integer C_MAX = 16;  // CB up to 2
   localparam integer K_MAX = 72;  // KB up to 9, two k-groups
 
-  // Cluster answer: cl_pass_done a fixed number of cycles after the last item
+  // Cluster answer: cl_pass_done a fixed number of cycles after the last item.
+  // The short-quiet configuration takes a faster cluster, so that every
+  // report still comes before the shortened quiet time ends.
+`ifdef QUIET_CUT
+  localparam integer CL_LAT_MAX = 2;
+`else
   localparam integer CL_LAT_MAX = 24;
+`endif
 
   // A lane report comes up to this many cycles after the item's write
   localparam integer CL_ERR_LAG = 5;
@@ -432,5 +438,39 @@ module sk_seq_formal (
     assume (cl_pass_done == last_pipe[cl_latency-5'd1]);
     assume (~cl_err_valid | (cl_age <= 6'(CL_LAT_MAX + CL_ERR_LAG)));
   end
+
+`ifdef QUIET_CUT
+  // =========================================================================
+  // Short quiet time
+  // =========================================================================
+  // The sequencer's quiet signal is cut free and may rise once the issue has
+  // been idle for QUIET_FORMAL cycles. The design waits 64 cycles, so every
+  // trace of the design is a trace here, and a rerun comes within reach of a
+  // bounded run. QUIET_FORMAL exceeds the latest cluster report.
+  localparam integer QUIET_FORMAL = CL_LAT_MAX + CL_ERR_LAG + 1;
+
+  logic [3:0] idle_count;
+  logic [1:0] rewinds;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle_count <= 4'(QUIET_FORMAL);
+      rewinds    <= 2'd0;
+    end else begin
+      if (u_seq.issue_busy) idle_count <= 4'd0;
+      else if (idle_count != 4'(QUIET_FORMAL)) idle_count <= idle_count + 1'b1;
+      if (u_seq.rewind && rewinds != 2'd3) rewinds <= rewinds + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (~u_seq.quiet | (idle_count == 4'(QUIET_FORMAL)));
+  end
+
+  // A third failure after two reruns
+  always_comb begin
+    cover (~rst & (|u_seq.u_order_chk.third_hit) & (rewinds == 2'd2));
+  end
+`endif
 
 endmodule

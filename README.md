@@ -127,7 +127,7 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `mutants-ci` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test, with their tally. The 17 top-level rows share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
-| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; it fails today, because four of its seven tasks are undecided or fail, as the known-issues list says; `doc/test_plan.rst`, section 2.6) |
+| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; it fails today, because three of its seven tasks are undecided or fail, as the known-issues list says; `doc/test_plan.rst`, section 2.6) |
 
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
