@@ -733,6 +733,15 @@ cycle t + SK_WX_LAT and ``cl_in_*`` in cycle t + SK_WX_LAT + 2, aligned with
 ``vb_rd_data``. At the cluster input, row r of block n + 1 and slot r of block
 n therefore arrive in the same cycle.
 
+One row tag (``wrow_valid`` and ``wrow_idx``) serves the data and checksum
+columns of every array. A wrong tag would drop a row or load it, checksum
+weight included, into another PE row, and the lane relation would still hold.
+The tag therefore travels through the weight transform with a Hamming code of
+three check bits and is corrected at the output, so a single flip anywhere in
+its pipeline leaves ``wrow_*`` unchanged. This costs 12 registers and needs no
+port or report path. A correction is neither reported nor counted, so a
+permanent fault in one tag bit stays masked.
+
 For a 1x1 layer the weight transform takes the 8 weights of the row from
 codeword 0, weight co in byte co. Column j of U is weight j sign-extended to
 12 bits in all 16 arrays, and every array's checksum weight is the sum of the
@@ -794,6 +803,12 @@ post-processing lanes of 3x3 layers take one row per cycle. Rows 2 dy and 2 dy
 in every second cycle. The output check compares, for each row, the sum of Y
 over the 8 channels of each pixel with the sum of the 8 data lanes of its
 array, at full width, formed by the check's own adder tree.
+
+The check reads Y from the quotient registers, the last registers before
+post-processing. They hold Y + 2 for 3x3 layers and 4 Y + 2 for 1x1 layers,
+so that the quotient is bits 35:2 in both cases, and the reference is scaled
+and offset to match (plus 16 for the eight channels of a pixel). A flip of
+any quotient bit is then reported like a flip earlier in the transform.
 
 The staging half has a single port, and its bank holds one write until a
 cycle without a read (section 4.12). A 1x1 drain therefore reads each word

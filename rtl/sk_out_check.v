@@ -63,6 +63,7 @@ module sk_out_check (
   reg               x2_valid_reg;
   reg               x3_valid_reg;
   reg               x4_valid_reg;
+  reg               x5_valid_reg;
   reg [        2:0] z_valid_reg;
   reg [3*ROW_W-1:0] z_row_reg;
 
@@ -75,6 +76,7 @@ module sk_out_check (
       x2_valid_reg <= 1'b0;
       x3_valid_reg <= 1'b0;
       x4_valid_reg <= 1'b0;
+      x5_valid_reg <= 1'b0;
       z_valid_reg  <= 3'b000;
       z_row_reg    <= {(3 * ROW_W) {1'b0}};
     end else begin
@@ -85,6 +87,7 @@ module sk_out_check (
       x2_valid_reg <= x1_valid_reg;
       x3_valid_reg <= x2_valid_reg;
       x4_valid_reg <= x3_valid_reg;
+      x5_valid_reg <= x4_valid_reg;
       z_valid_reg  <= {z_valid_reg[1:0], y_valid};
       z_row_reg    <= {z_row_reg[2*ROW_W-1:0], y_row};
     end
@@ -125,7 +128,7 @@ module sk_out_check (
     if (x3_valid_reg) begin
       x4_slot_reg <= x3_slot_reg;
     end
-    if (x4_valid_reg) begin
+    if (x5_valid_reg) begin
       ref_slot_reg <= x4_slot_reg;
     end
     if (z_valid_reg[2]) begin
@@ -233,10 +236,15 @@ module sk_out_check (
   // =========================================================================
   // Reference transform of the lane sums
   // =========================================================================
-  // Yref = A^T S A at full width, S the 4x4 matrix of lane sums. It is held
-  // one extra cycle so that it meets both rows of the Y sums. For 1x1 layers
-  // A is the identity, and the hold takes the 16 lane sums themselves, which
-  // meet the eight rows of the item. Entry 2 r + dx serves row r, pixel dx.
+  // Yref = A^T S A at full width, S the 4x4 matrix of lane sums. For 1x1
+  // layers A is the identity and the hold takes the 16 lane sums themselves,
+  // which meet the eight rows of the item. Entry 2 r + dx serves row r, pixel
+  // dx. The Y values come from the quotient registers as Y + 2 (3x3) or
+  // 4 Y + 2 (1x1), so the hold takes Yref, or 4 Yref, plus 16 for the eight
+  // channels of a pixel. It is written one cycle after Yref is formed and
+  // then meets both rows of the Y sums.
+  localparam [REF_W-1:0] ROUND_SUM = 2 * SK_NCOL;
+
   reg [       4*X1_W-1:0] x1_add_reg;
   reg [       4*X1_W-1:0] x1_sub_reg;
   reg [       4*LS_W-1:0] x1_s0_reg;
@@ -317,14 +325,14 @@ module sk_out_check (
 
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_ref_hold
       wire [ LS_W-1:0] sum = l3_sum_reg[p*LS_W+:LS_W];
-      wire [REF_W-1:0] sum_x = {{(REF_W - LS_W) {sum[LS_W-1]}}, sum};
+      wire [REF_W-1:0] sum_x4 = {{(REF_W - LS_W - 2) {sum[LS_W-1]}}, sum, 2'b00};
 
       always @(posedge clk) begin
-        if (x4_valid_reg) begin
+        if (x5_valid_reg) begin
           if (cfg_conv1) begin
-            ref_hold_reg[p*REF_W+:REF_W] <= sum_x;
+            ref_hold_reg[p*REF_W+:REF_W] <= sum_x4 + ROUND_SUM;
           end else if (p < 4) begin
-            ref_hold_reg[p*REF_W+:REF_W] <= x4_ref_reg[(p%4)*REF_W+:REF_W];
+            ref_hold_reg[p*REF_W+:REF_W] <= x4_ref_reg[(p%4)*REF_W+:REF_W] + ROUND_SUM;
           end
         end
       end

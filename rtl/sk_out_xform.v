@@ -205,33 +205,34 @@ module sk_out_xform #(
         end
       end
 
-      // (Y + 2) >>> 2 is Y >>> 2 plus bit 1 of Y, and a 1x1 Y is taken whole
-      wire [SK_YQ_W-1:0] y0_round = {{(SK_YQ_W - 1) {1'b0}}, y0_reg[1]};
-      wire [SK_YQ_W-1:0] y1_round = {{(SK_YQ_W - 1) {1'b0}}, y1_reg[1]};
+      // The quotient registers hold Y + 2 for 3x3 layers and 4 Y + 2 for 1x1
+      // layers, so q is bits 35:2 of either. They also feed the output
+      // check, which then covers the last register before post-processing.
+      localparam [SK_Y_W-1:0] ROUND = 2;
 
-      reg  [SK_YQ_W-1:0] q0_reg;
-      reg  [SK_YQ_W-1:0] q1_reg;
+      reg [SK_Y_W-1:0] yq0_reg;
+      reg [SK_Y_W-1:0] yq1_reg;
 
       always @(posedge clk) begin
         if (valid_reg[ST_Y]) begin
-          q0_reg <= cfg_conv1 ? y0_reg[SK_YQ_W-1:0] : y0_reg[SK_Y_W-1:2] + y0_round;
-          q1_reg <= cfg_conv1 ? y1_reg[SK_YQ_W-1:0] : y1_reg[SK_Y_W-1:2] + y1_round;
+          yq0_reg <= cfg_conv1 ? {y0_reg[SK_YQ_W-1:0], ROUND[1:0]} : y0_reg + ROUND;
+          yq1_reg <= cfg_conv1 ? {y1_reg[SK_YQ_W-1:0], ROUND[1:0]} : y1_reg + ROUND;
         end
       end
 
       // Lane order dx x 8 + j, the byte order of a staging row
-      assign y_data[j*SK_Y_W+:SK_Y_W] = y0_reg;
-      assign y_data[(SK_NCOL+j)*SK_Y_W+:SK_Y_W] = y1_reg;
-      assign q_data[j*SK_YQ_W+:SK_YQ_W] = q0_reg;
-      assign q_data[(SK_NCOL+j)*SK_YQ_W+:SK_YQ_W] = q1_reg;
+      assign y_data[j*SK_Y_W+:SK_Y_W] = yq0_reg;
+      assign y_data[(SK_NCOL+j)*SK_Y_W+:SK_Y_W] = yq1_reg;
+      assign q_data[j*SK_YQ_W+:SK_YQ_W] = yq0_reg[SK_Y_W-1:2];
+      assign q_data[(SK_NCOL+j)*SK_YQ_W+:SK_YQ_W] = yq1_reg[SK_Y_W-1:2];
     end
   endgenerate
 
   // =========================================================================
   // Outputs
   // =========================================================================
-  assign y_valid = valid_reg[ST_Y];
-  assign y_row   = row_reg[ST_Y*ROW_W+:ROW_W];
+  assign y_valid = valid_reg[ST_Q];
+  assign y_row   = row_reg[ST_Q*ROW_W+:ROW_W];
   assign q_valid = valid_reg[ST_Q];
   assign q_row   = row_reg[ST_Q*ROW_W+:ROW_W];
   assign q_tag   = tag_reg[ST_Q*TAG_W+:TAG_W];

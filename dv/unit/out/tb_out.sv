@@ -872,6 +872,92 @@ module tb_out;
   endtask
 
   // =========================================================================
+  // Quotient register flips
+  // =========================================================================
+  // One bit of a quotient register is flipped while it holds a valid row,
+  // so that post-processing takes the flipped value. The output-transform
+  // check must report it for the item's slot before dr_done.
+  localparam int N_QUOT = 24;
+  localparam int ST_Q = 5;
+
+  int quot_seen[2];
+  int quot_runs[2];
+
+  task automatic flip_quotient(input int lane, input bit row1, input int bit_index);
+    case (lane)
+      0: if (row1) dut.u_xform.g_lane[0].yq1_reg[bit_index] = ~dut.u_xform.g_lane[0].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[0].yq0_reg[bit_index] = ~dut.u_xform.g_lane[0].yq0_reg[bit_index];
+      1: if (row1) dut.u_xform.g_lane[1].yq1_reg[bit_index] = ~dut.u_xform.g_lane[1].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[1].yq0_reg[bit_index] = ~dut.u_xform.g_lane[1].yq0_reg[bit_index];
+      2: if (row1) dut.u_xform.g_lane[2].yq1_reg[bit_index] = ~dut.u_xform.g_lane[2].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[2].yq0_reg[bit_index] = ~dut.u_xform.g_lane[2].yq0_reg[bit_index];
+      3: if (row1) dut.u_xform.g_lane[3].yq1_reg[bit_index] = ~dut.u_xform.g_lane[3].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[3].yq0_reg[bit_index] = ~dut.u_xform.g_lane[3].yq0_reg[bit_index];
+      4: if (row1) dut.u_xform.g_lane[4].yq1_reg[bit_index] = ~dut.u_xform.g_lane[4].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[4].yq0_reg[bit_index] = ~dut.u_xform.g_lane[4].yq0_reg[bit_index];
+      5: if (row1) dut.u_xform.g_lane[5].yq1_reg[bit_index] = ~dut.u_xform.g_lane[5].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[5].yq0_reg[bit_index] = ~dut.u_xform.g_lane[5].yq0_reg[bit_index];
+      6: if (row1) dut.u_xform.g_lane[6].yq1_reg[bit_index] = ~dut.u_xform.g_lane[6].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[6].yq0_reg[bit_index] = ~dut.u_xform.g_lane[6].yq0_reg[bit_index];
+      default:
+         if (row1) dut.u_xform.g_lane[7].yq1_reg[bit_index] = ~dut.u_xform.g_lane[7].yq1_reg[bit_index];
+         else dut.u_xform.g_lane[7].yq0_reg[bit_index] = ~dut.u_xform.g_lane[7].yq0_reg[bit_index];
+    endcase
+  endtask
+
+  task automatic run_quotient(input bit conv1);
+    cmd_t c;
+    int cycles;
+    int n = 0;
+    int slot = -1;
+    int found = 0;
+    int other = 0;
+    int lane = $urandom_range(0, SK_NCOL - 1);
+    bit row1 = $urandom_range(0, 1);
+    int bit_index = $urandom_range(0, SK_Y_W - 1);
+    string name;
+
+    gen_cmd(c, conv1);
+    fill_memories(c);
+    clear_staging();
+    reports.delete();
+    dbe_half = -1;
+    late_reports = 0;
+    name = $sformatf("%s quotient flip, lane %0d row %0d bit %0d", conv1 ? "1x1" : "3x3", lane,
+                     row1, bit_index);
+
+    issue(c);
+    repeat ($urandom_range(0, (c.ntiles * c.nkb - 1) * (conv1 ? 8 : 2))) @(negedge clk);
+    while (slot < 0 && n < DONE_TIMEOUT) begin
+      if (dut.u_xform.valid_reg[ST_Q]) begin
+        slot = int'(dut.u_xform.tag_reg[ST_Q*dut.TAG_W+:3]);
+        flip_quotient(lane, row1, bit_index);
+      end else begin
+        @(negedge clk);
+        n++;
+      end
+    end
+    check(slot >= 0, {name, ": flip placed"});
+    wait_done(cycles);
+    repeat (4) @(negedge clk);
+
+    foreach (reports[i]) begin
+      if (reports[i].src == int'(SK_SRC_OUT_XFORM) && reports[i].kind == int'(SK_KIND_OUT_SUM) &&
+          reports[i].slot == slot) begin
+        found++;
+      end else begin
+        other++;
+      end
+    end
+    check(cycles > 0, {name, ": dr_done"});
+    check(late_reports == 0, {name, ": no report after dr_done"});
+    check(found == 1 && other == 0, $sformatf(
+          "%s: %0d output-transform reports for slot %0d, %0d others", name, found, slot, other));
+    if (found == 1 && other == 0) quot_seen[conv1]++;
+    quot_runs[conv1]++;
+  endtask
+
+  // =========================================================================
   // Sequence
   // =========================================================================
   initial begin
@@ -888,6 +974,7 @@ module tb_out;
     end
     for (int n = 0; n < N_ADDR; n++) run_addr(n % 2, addr_site_t'((n / 2) % 6));
     for (int n = 0; n < N_RESETS; n++) run_reset(n % 2);
+    for (int n = 0; n < N_QUOT; n++) run_quotient(n % 2);
 
     check(full_drain[0] > 0 && full_drain[1] > 0, "full 8 x 8 drains seen in both modes");
     $display("Drain of 64 items: 3x3 %0d cycles, 1x1 %0d cycles", full_drain[0], full_drain[1]);
@@ -901,6 +988,8 @@ module tb_out;
     for (int a = 0; a < 6; a++) begin
       $display("  %-16s %3d of %3d", addr_name[a], addr_seen[a], addr_runs[a]);
     end
+    $display("Quotient flips reported: 3x3 %0d of %0d, 1x1 %0d of %0d", quot_seen[0], quot_runs[0],
+             quot_seen[1], quot_runs[1]);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_out failed");
     $finish;
