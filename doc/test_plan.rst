@@ -116,7 +116,9 @@ dv/unit/xform                          V fill against a reference transform, pad
                                        address. Flips in the tile select, window
                                        and rotation registers reported as address
                                        failures. A flip on either side of the
-                                       weight transform leaves the other intact
+                                       weight transform leaves the other intact,
+                                       and a flip of any bit of the row tag
+                                       pipeline leaves every row unchanged
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column
@@ -145,7 +147,10 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        drain ends;
                                        resets in mid-drain with the next command
                                        raised in the first cycle after reset; drain
-                                       length of 64 items. A second bench
+                                       length of 64 items; a flip of any quotient
+                                       bit while it feeds post-processing gives
+                                       one output-transform report for its slot
+                                       before dr_done. A second bench
                                        (tb_dma_wr) checks every output byte of 3x3
                                        and 1x1 write-out passes, written once at its
                                        NHWC address from the right staging byte,
@@ -552,14 +557,32 @@ answers after 8 to 30 cycles with ready rates of 90 to 100%.
 
 Every pass of a job gets one flip. Its site class is drawn with the shares
 below, and inside a class every register bit is equally likely. A register flip
-falls at a random cycle of the stage that uses the site in that pass (V fill,
-accumulate or drain, taken from the command interfaces at sk_top). A RAM flip
-goes into a word that the pass reads afterwards: an activation word of one of
-the pass's tile windows at the start of its V fill, a V word after the V fill
-writes it, a weight row of the k-group during accumulate, an accumulator word
-after one of its writes, and a staging word after the drain writes it. A flip
-that has not fired when a detection is logged waits until its stage starts
-again after the rewind.
+falls at a random cycle of the span in which its site holds the pass's own
+data, counted from the start of the stage that uses the site in that pass (V
+fill, accumulate or drain, taken from the command interfaces at sk_top). The
+span is shifted as follows, so that the flip hits its own pass and no
+neighbour:
+
+- A V fill flip falls 10 cycles (the input transform's depth) into the fill
+  or later, within one cycle per window of the pass. It fires at once when the
+  next fill is taken first, before that fill's windows enter the transform.
+- A PE flip is delayed by the skew of its PE (row plus column plus one), a
+  V skew flip by its row, a deskew flip by 16 cycles and an accumulate stage
+  or array check flip by 24 cycles, within 8 cycles per block of the pass.
+- A flip on the weight path (weight transform, shadow weights, weight delay)
+  falls within the pass's blocks after the first, and ends 12 cycles before
+  the last block, because the rows of a pass's first block are transformed
+  during the pass before and those of the next pass during its last block.
+  A pass of one block cannot be aimed at, and its class is drawn again.
+
+A flip fires only within 2 cycles of its aim. A RAM flip goes into a word that
+the pass reads afterwards: an activation word of one of the pass's tile windows
+at the start of its V fill, a V word after the V fill writes it, a weight row
+of the k-group during accumulate, an accumulator word after one of its writes,
+and a staging word after the drain writes it. After a detection no flip fires
+until a drain that started after it has ended. Drains run in pass order, so
+the failed pass has then been drained again and its rerun met no new flip. A
+flip that has not fired by then waits until its stage starts again.
 
 The site classes are listed below with their share of the flips.
 
@@ -594,9 +617,28 @@ The stages are followed on the command interfaces at sk_top. A V fill names
 its tiles, so a V fill of a pass that was filled before marks a rewind, and
 the accumulate and drain commands after it belong to that pass and the ones
 that follow. Every fault log push is taken at sk_top with its cycle. It is
-charged to the flip of the pass that owns the logged tile, or to the flip of
-the pass after or before it when only that flip's stage suits the logged
-kind. Wrong, missing and repeated output
+credited to a flip only when its source names the flipped site, as listed
+below, first to the flip of the pass that owns the logged tile, then to the
+flip of the pass after or before it, then to the latest such flip. A push
+that names no flipped site is kept on the latest flip as a report naming
+another unit and is not a detection.
+
+=========================  ====================================================
+Flipped site               Sources that name it
+=========================  ====================================================
+A RAM                      The RAM's own source (16 to 20)
+Array p (PE, checksum      Array p (0 to 15), or the accumulate address check
+column, skew, deskew)      (25)
+Shared cluster registers   Any array, or the accumulate address check
+Input transform and its    The input transform (22), or a V parity failure of
+sum check                  any array
+Weight transform           A lane relation failure of any array
+Output transform           The output unit (23)
+Output checks              The output unit, or a drained position (0 to 15)
+Any site                   The sequencer's progress bound (26)
+=========================  ====================================================
+
+Wrong, missing and repeated output
 bytes are charged to the flip of the pass that owns their tile. Every read of
 a flipped RAM word is seen at the RAM and must be followed by one count on the
 scratchpad's correction output within 12 cycles, and CORR_COUNT must equal the
@@ -634,8 +676,9 @@ ends the run. Verilator switches every assertion at once, so the AXI protocol
 checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
-One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 301 jobs and 639,201 cycles. 99.80% of them were
+One run of ``make test`` (``fault_campaign``, seed lichen) on the design
+before the quotient check, the row tag code and the aim and crediting rules
+above counted 2,000 flips in 301 jobs and 639,201 cycles. 99.80% of them were
 corrected, detected or harmless, against the target of 99%. The run left 158
 flips in passes discarded or rerun for another flip and 64 RAM flips whose word
 was not read again out of the count. The table gives the classes per site
@@ -670,9 +713,11 @@ Total                       2,000        500        921        0       575      
 ==========================  =====  =========  =========  =======  ========  ======
 
 The four misses are listed below with the layer and pass in which the flip
-fell. Each is a quotient register of the output transform, which holds (Y +
-2) >>> 2 after the full-width output-transform check and carries no check of
-its own (known issue campaign_misses).
+fell. Each is a quotient register of the output transform, which then held (Y
++ 2) >>> 2 after the full-width output-transform check and carried no check of
+its own. The check now takes Y from these registers (section 4.11 of the units
+specification), and the campaign has not been run again since (known issue
+campaign_misses).
 
 ==================================================  ===  =======  ================  ===================
 Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass       Effect
@@ -687,8 +732,8 @@ Runs on earlier designs of the same day missed other flips that are now
 covered: a swap skew register of a PE row (the checksum PE has its own swap
 chain now), an input-transform column offset (the window registers carry
 parity now) and the output-transform tag (the drain tags carry parity now).
-One of them also missed a flip of the weight transform's row index (known
-issue wt_row_index).
+One of them also missed a flip of the weight transform's row index, which
+the row tag code now corrects (section 4.10 of the units specification).
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -705,7 +750,7 @@ one k-group and one chunk per pass. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
-(seed bracken) on the present design counted 300 flips in 84 jobs and 250,001
+(seed bracken) on the same earlier design counted 300 flips in 84 jobs and 250,001
 cycles. 74 were corrected, 120 detected and recovered, 105 harmless, none
 stopped and one missed, so 99.67% against the target of 99%. The miss was a
 quotient register of the output transform (u_out.u_xform.g_lane[6].q0_reg bit
@@ -788,34 +833,45 @@ beside its proof form in ``rtl/chk/sk_seq_order_chk.sv``, which is bound to
 
 The tasks and their results are listed below.
 
-=========  ============================================  ==========================
-Task       Property                                      Form and result
-=========  ============================================  ==========================
-order      A write-out only of a committed pass; at      Bounded, depth 40: passes
-           most two committed passes wait; no commit
-           of a drain with an output-unit report or
-           after a stop
-fields     Write-outs in commit order, each with the     Bounded, depth 48: fails
-           fields of its own drain                       at depth 44, passes at 40
-                                                         (known issue)
-rerun      Every V fill and drain is of a pass between   Bounded, depth 40: passes
-           the commit point and the walk, so no
-           committed or written pass runs again
-once       No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
-           write-out twice in a job; region offsets      kept: not run to the end
-           never overlap the region origin               (known issue)
-retry      The failure count at the commit point stays   abc pdr, unbounded:
-           within two while the job runs                 undecided (known issue)
-third      A failure charged to a pass that already has  k-induction, depth 8:
-           two stops the job in the next cycle           proved
-stop       A stop reaches the idle state within 96       abc pdr, unbounded:
-           cycles in which no neighbour owes an answer   undecided (known issue)
-=========  ============================================  ==========================
+===========  ============================================  ==========================
+Task         Property                                      Form and result
+===========  ============================================  ==========================
+order        A write-out only of a committed pass; at      Bounded, depth 40: passes
+             most two committed passes wait; no commit
+             of a drain with an output-unit report or
+             after a stop
+fields       Write-outs in commit order, each with the     Bounded, depth 48: fails
+             fields of its own drain                       at depth 44, passes at 40
+                                                           (known issue)
+rerun        Every V fill and drain is of a pass between   Bounded, depth 40: passes
+             the commit point and the walk, so no
+             committed or written pass runs again
+once         No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
+             write-out twice in a job; region offsets      kept: not run to the end
+             never overlap the region origin               (known issue)
+retry        The failure count at the commit point stays   Bounded, depth 32, short
+             within two while the job runs                 quiet time: passes
+reach_third  Cover: a third failure of one pass after two  Cover, depth 32, short
+             reruns                                        quiet time: reached at
+                                                           step 16
+third        A failure charged to a pass that already has  k-induction, depth 8:
+             two stops the job in the next cycle           proved
+stop         A stop reaches the idle state within 96       abc pdr, unbounded:
+             cycles in which no neighbour owes an answer   undecided (known issue)
+===========  ============================================  ==========================
 
 A bounded run starts from reset. A rerun waits 64 cycles without an item
-before its rewind, so no bounded run reaches a third failure through reruns.
-A drain repeat waits no quiet time, so a third failure through the drain is
-now within reach of a bounded run, but no bounded task was run for it. The
+before its rewind, which puts a third failure through reruns out of reach of
+a bounded run. The retry and reach_third tasks therefore cut the sequencer's
+quiet signal free and let it rise once the issue has been idle for 8 cycles,
+and the harness's cluster answers within 2 cycles of the last item, so that
+every report still comes before the rewind. Every trace of the design with
+such a cluster is a trace of these runs, because the design's quiet time is
+longer. The retry bound then holds to depth 32 (``make formal-retry``, 4
+minutes on a shared machine), and the cover of reach_third shows a third
+failure after two reruns at step 16 (``make formal-reach_third``). The
+unbounded proof on the full quiet time is still open (known issue
+formal_retry). The
 third-failure path is covered by the ``third`` proof, by the unit test (three
 drain failures of one pass among them) and by the SVA form in every
 top-level retry test. The results in the table were taken before the drain

@@ -68,8 +68,9 @@ class sk_flip;
   sk_stage_e       stage;
   longint unsigned delay;
 
-  // register site, or RAM word
+  // register site, or RAM word; array of a cluster site, else -1
   int              reg_index          = -1;
+  int              array              = -1;
   int              bit_index;
   sk_fault_site    word;
   int unsigned     write_target;
@@ -95,6 +96,7 @@ class sk_flip;
   string           job_effect;
   bit              by_time;
   bit              rewound;
+  int unsigned     foreign_reports;
   sk_outcome_e     outcome;
 
   function bit is_ram();
@@ -114,6 +116,8 @@ class sk_flip;
       text = {text, $sformatf("%0d output bytes written twice; ", repeat_bytes)};
     if (job_effect != "") text = {text, job_effect, "; "};
     if (detections != 0) text = {text, $sformatf("logged %s; ", detection)};
+    if (foreign_reports != 0)
+      text = {text, $sformatf("%0d reports naming another unit; ", foreign_reports)};
     if (is_ram())
       text = {
         text,
@@ -161,6 +165,31 @@ class sk_campaign extends sk_tests;
   localparam int unsigned Conv1FlipTarget = 300;
   localparam int unsigned TargetJobs = 2;
   localparam int unsigned CorrectionWindow = 12;
+
+  // Aim of a flip, in cycles. A V fill flip starts after the input
+  // transform's depth, so that the last windows of the fill before have
+  // left it. An array flip is delayed by its PE's skew, and a flip on the
+  // weight path ends before the rows of the next pass are transformed. A
+  // flip fires only within FireSlack cycles of its aim.
+  localparam int unsigned FillDepth = 10;
+  localparam int unsigned ArraySkew = 16;
+  localparam int unsigned CheckSkew = 24;
+  localparam int unsigned WeightLead = 8 + 4;  // 8-cycle block and the weight transform
+  localparam int unsigned FireSlack = 2;
+
+  // Log sources and kinds, as in the register map
+  localparam int unsigned Arrays = 16;
+  localparam int unsigned SrcActRam = 16;
+  localparam int unsigned SrcVRam = 17;
+  localparam int unsigned SrcWtRam = 18;
+  localparam int unsigned SrcAccRam = 19;
+  localparam int unsigned SrcStgRam = 20;
+  localparam int unsigned SrcInXform = 22;
+  localparam int unsigned SrcOutXform = 23;
+  localparam int unsigned SrcAccTag = 25;
+  localparam int unsigned SrcSeq = 26;
+  localparam int unsigned KindLane = 0;
+  localparam int unsigned KindVpar = 1;
 
   // Share of the flips per site class, in percent: array registers 50,
   // transform pipelines and their checks 25, RAM words 25. Inside a class
@@ -263,6 +292,8 @@ class sk_campaign extends sk_tests;
   sk_log_push_t    pushes            [      $];
   sk_read_t        pending_reads     [      $];
   longint unsigned corr_seen;
+  bit              quiet;
+  longint unsigned last_drain;
 
   function new(sk_env environment);
     super.new(environment);
@@ -400,6 +431,11 @@ class sk_campaign extends sk_tests;
     return 1;
   endfunction
 
+  // Position of a cluster site, from its g_array index
+  function void place_site(sk_flip flip);
+    if (find(flip.site, "u_cluster.") >= 0) flip.array = index_after(flip.site, "g_array");
+  endfunction
+
   function void pick_register(sk_flip flip);
     longint unsigned target = {$urandom, $urandom} % class_bits[flip.kind];
     int              low = 0;
@@ -415,6 +451,7 @@ class sk_campaign extends sk_tests;
     flip.reg_index = class_regs[flip.kind][low];
     flip.bit_index = int'(target - start);
     flip.site = sk_flip_name(flip.reg_index);
+    place_site(flip);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -438,35 +475,72 @@ class sk_campaign extends sk_tests;
     return SK_FLIP_PE_PSUM;
   endfunction
 
+  static function bit weight_path(sk_flip flip);
+    return flip.kind == SK_FLIP_XFORM_WT || flip.kind == SK_FLIP_PE_W_SHADOW
+        || find(flip.site, "g_wcol") >= 0;
+  endfunction
+
+  // Cycles from the start of the stage to the pass's own data at the site
+  function longint unsigned site_skew(sk_flip flip);
+    int row = index_after(flip.site, "g_row");
+    int col = index_after(flip.site, "g_col");
+    if (flip.stage == SK_STAGE_FILL) return FillDepth;
+    if (flip.stage != SK_STAGE_ACC || flip.is_ram() || weight_path(flip)) return 0;
+    if (row >= 0 && col >= 0) return longint'(row + col + 1);
+    if (find(flip.site, "g_skew") >= 0) return longint'(index_after(flip.site, "g_skew"));
+    if (find(flip.site, "g_deskew") >= 0) return ArraySkew;
+    if (flip.kind == SK_FLIP_ACC_STAGE || flip.kind == SK_FLIP_ARRAY_CHECK) return CheckSkew;
+    return 0;
+  endfunction
+
   // Cycles after the start of its stage at which the pass's flip falls,
-  // drawn over the stage's length for this layer
-  function longint unsigned draw_delay(sk_flip flip, sk_pass_t pass);
+  // drawn over the span in which the site holds the pass's own data. A
+  // weight path flip needs a pass of two blocks or more, because the rows of
+  // a pass's first block are transformed during the pass before; 0 means
+  // that it cannot be aimed.
+  function longint unsigned draw_delay(sk_flip flip, sk_pass_t pass, output bit aimed);
     longint unsigned ncb = job.cb_count;
     longint unsigned nkb = pass.nkb;
     longint unsigned ntiles = pass.ntiles;
+    longint unsigned blocks = nkb * ncb;
+    aimed = 1;
     case (flip.kind)
       SK_FLIP_RAM_ACT, SK_FLIP_RAM_V, SK_FLIP_RAM_ACC, SK_FLIP_RAM_STG: return 0;
       default: ;
     endcase
     case (flip.stage)
-      SK_STAGE_FILL: return $urandom_range(0, int'(ntiles * ncb + 10));
-      SK_STAGE_ACC: return $urandom_range(0, int'(8 * nkb * ncb + 16));
+      SK_STAGE_FILL: return site_skew(flip) + $urandom_range(0, int'(ntiles * ncb - 1));
+      SK_STAGE_ACC: begin
+        if (weight_path(flip)) begin
+          if (8 * (blocks - 1) <= WeightLead) begin
+            aimed = 0;
+            return 0;
+          end
+          return $urandom_range(0, int'(8 * (blocks - 1) - WeightLead - 1));
+        end
+        return site_skew(flip) + $urandom_range(0, int'(8 * blocks - 1));
+      end
       default: return $urandom_range(0, int'(((job.op == 2) ? 8 : 3) * ntiles * nkb + 20));
     endcase
   endfunction
 
+  // One flip per pass. A class that cannot be aimed at a short pass is
+  // drawn again.
   function void plan_job();
     job_flips.delete();
     pass_flip = new[job_passes.size()];
     for (int p = 0; p < job_passes.size(); p++) begin
       sk_flip flip = new();
+      bit     aimed = 0;
       flip.id         = ++flip_serial;
       flip.layer_name = job.name;
       flip.pass       = p;
-      flip.kind       = draw_class();
-      flip.stage      = stage_of(flip.kind);
-      flip.delay      = draw_delay(flip, job_passes[p]);
-      if (!flip.is_ram()) pick_register(flip);
+      while (!aimed) begin
+        flip.kind  = draw_class();
+        flip.stage = stage_of(flip.kind);
+        if (!flip.is_ram()) pick_register(flip);
+        flip.delay = draw_delay(flip, job_passes[p], aimed);
+      end
       pass_flip[p] = flip;
       job_flips.push_back(flip);
     end
@@ -584,6 +658,8 @@ class sk_campaign extends sk_tests;
     last_detection = 0;
     weight_half    = 0;
     corr_seen      = 0;
+    quiet          = 0;
+    last_drain     = 0;
   endfunction
 
   // Interface events at the top level, sampled on the falling edge for the
@@ -644,7 +720,10 @@ class sk_campaign extends sk_tests;
       push.syndrome = sk_tb_top.u_dut.log_syndrome;
       pushes.push_back(push);
       last_detection = env.sys.cycle;
+      quiet          = 1;
     end
+    if (sk_tb_top.u_dut.dr_valid && sk_tb_top.u_dut.dr_ready) last_drain = env.sys.cycle;
+    if (quiet && sk_tb_top.u_dut.dr_done && last_drain > last_detection) quiet = 0;
   endfunction
 
   // A stage that started before the latest detection does not count,
@@ -671,8 +750,12 @@ class sk_campaign extends sk_tests;
   endtask
 
   // Flips that fall due, and RAM words waiting for their write. A detection
-  // puts back every flip that has not fired, and it waits for its stage to
-  // start again after the rewind.
+  // puts back every flip that has not fired, and no flip fires until a
+  // drain started after the detection has ended. Drains run in pass order,
+  // so the failed pass has then been drained again and its rerun met no new
+  // flip. A flip that misses its aim waits for its stage to start again.
+  // A V fill flip fires early when the next fill is taken, before its
+  // windows enter the transform.
   task inject();
     foreach (job_flips[i]) begin
       sk_flip          flip = job_flips[i];
@@ -687,7 +770,7 @@ class sk_campaign extends sk_tests;
         fire(flip);
       end
       if (flip.fired) continue;
-      if (last_detection == env.sys.cycle) begin
+      if (last_detection == env.sys.cycle || quiet) begin
         flip.watching    = 0;
         flip.writes_seen = 0;
         flip.word        = null;
@@ -701,7 +784,10 @@ class sk_campaign extends sk_tests;
         continue;
       end
       if (flip.word != null || !stage_started(flip, start)) continue;
-      if (env.sys.cycle < start + flip.delay) continue;
+      if (env.sys.cycle > start + flip.delay + FireSlack) continue;
+      if (env.sys.cycle < start + flip.delay
+          && !(flip.stage == SK_STAGE_FILL && last_filled > flip.pass))
+        continue;
 
       if (flip.is_ram()) begin
         place_word(flip);
@@ -774,14 +860,30 @@ class sk_campaign extends sk_tests;
     return job_pass_of[index];
   endfunction
 
-  static function bit kind_fits(sk_flip flip, int unsigned kind);
-    case (kind)
-      0, 4: return !flip.is_ram() && flip.stage != SK_STAGE_FILL;
-      1: return !flip.is_ram() && flip.stage != SK_STAGE_DRAIN;
-      2: return !flip.is_ram() && flip.stage == SK_STAGE_FILL;
-      3: return !flip.is_ram() && flip.stage == SK_STAGE_DRAIN;
-      5: return flip.is_ram();
-      default: return 0;
+  // Sources that can name a flipped site: the RAM's own source, the array
+  // of a cluster site or the accumulate address check, the input transform
+  // or a V parity fail, the lane relation of any array for the weight
+  // transform, and the output transform or a drained position for the
+  // output unit. The sequencer's progress bound names no unit and is taken
+  // for any site.
+  static function bit site_fits(sk_flip flip, int unsigned source, int unsigned kind);
+    bit any_array = source < Arrays;
+    if (source == SrcSeq) return 1;
+    case (flip.kind)
+      SK_FLIP_RAM_ACT: return source == SrcActRam;
+      SK_FLIP_RAM_V:   return source == SrcVRam;
+      SK_FLIP_RAM_WT:  return source == SrcWtRam;
+      SK_FLIP_RAM_ACC: return source == SrcAccRam;
+      SK_FLIP_RAM_STG: return source == SrcStgRam;
+      SK_FLIP_XFORM_IN, SK_FLIP_XFORM_IN_CHECK:
+      return source == SrcInXform || (any_array && kind == KindVpar);
+      SK_FLIP_XFORM_WT: return any_array && kind == KindLane;
+      SK_FLIP_OUT_XFORM: return source == SrcOutXform;
+      SK_FLIP_OUT_CHECK: return source == SrcOutXform || any_array;
+      default: begin
+        if (source == SrcAccTag) return 1;
+        return (flip.array < 0) ? any_array : source == flip.array;
+      end
     endcase
   endfunction
 
@@ -802,23 +904,35 @@ class sk_campaign extends sk_tests;
     return found;
   endfunction
 
-  // A detection belongs to the flip of the pass that owns the logged tile.
-  // The pass after it is tried as well, because a report can carry the tile
-  // of the previous pass, and the source and kind must suit the site.
-  function sk_flip charge_detection(sk_log_push_t push);
+  // A detection belongs to a fired flip whose site it names: the flip of the
+  // pass that owns the logged tile, then the passes beside it (a report can
+  // carry the tile of the pass before), then the latest such flip. A report
+  // that names no flipped site is kept on the latest flip as a foreign
+  // report and is not a detection.
+  function sk_flip charge_detection(sk_log_push_t push, output bit fits);
     int     pass = pass_of(push.tile_y, push.tile_x);
     int     tries                                    [3] = '{pass, pass + 1, pass - 1};
     sk_flip flip;
+    sk_flip found;
 
+    fits = 1;
     foreach (tries[i]) begin
       flip = fired_flip(tries[i]);
-      if (flip != null && flip.cycle <= push.cycle && kind_fits(flip, push.kind)) return flip;
+      if (flip != null && flip.cycle <= push.cycle && site_fits(flip, push.source, push.kind))
+        return flip;
     end
-    flip = fired_flip(pass);
-    if (flip != null && flip.cycle <= push.cycle) return flip;
-    flip = latest_before(push.cycle);
-    if (flip != null) flip.by_time = 1;
-    return flip;
+    foreach (job_flips[i]) begin
+      flip = job_flips[i];
+      if (flip.fired && flip.cycle <= push.cycle && site_fits(flip, push.source, push.kind)
+          && (found == null || flip.cycle > found.cycle))
+        found = flip;
+    end
+    if (found != null) begin
+      found.by_time = 1;
+      return found;
+    end
+    fits = 0;
+    return latest_before(push.cycle);
   endfunction
 
   // Wrong output belongs to the flip of its pass, else to the latest flip
@@ -952,7 +1066,12 @@ class sk_campaign extends sk_tests;
 
     // detections
     foreach (pushes[i]) begin
-      charged = charge_detection(pushes[i]);
+      bit fits;
+      charged = charge_detection(pushes[i], fits);
+      if (charged != null && !fits) begin
+        charged.foreign_reports++;
+        continue;
+      end
       if (charged == null) begin
         sk_report::fail($sformatf(
                         "campaign: %s logged source %0d kind %0d with no flip injected",
