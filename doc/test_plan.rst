@@ -676,64 +676,52 @@ ends the run. Verilator switches every assertion at once, so the AXI protocol
 checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
-One run of ``make test`` (``fault_campaign``, seed lichen) on the design
-before the quotient check, the row tag code and the aim and crediting rules
-above counted 2,000 flips in 301 jobs and 639,201 cycles. 99.80% of them were
-corrected, detected or harmless, against the target of 99%. The run left 158
-flips in passes discarded or rerun for another flip and 64 RAM flips whose word
-was not read again out of the count. The table gives the classes per site
-class.
+One run of ``make test`` (``fault_campaign``, seed lichen) on the present
+design counted 2,000 flips in 391 jobs and 783,414 cycles. None was missed
+and no job stopped, so 100.00% were corrected, detected or harmless, against
+the target of 99%. No log push named a site other than the flipped one, and
+one flip was charged by time. The run left 94 flips in passes discarded or
+rerun for another flip and 89 RAM flips whose word was not read again out of
+the count. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                159          0        119        0        40       0
-PE product                     96          0         72        0        24       0
-PE V, column 0                 76          0         47        0        29       0
-PE V, columns 1-8             103          0         70        0        33       0
-PE active weight              107          0         56        0        51       0
-PE shadow weight               78          0         55        0        23       0
-PE valid and swap              52          0         17        0        35       0
-Checksum column                86          0         56        0        30       0
-Skew and weight delay          59          0         33        0        26       0
-Deskew                         70          0         50        0        20       0
-Accumulate stage               95          0         57        0        38       0
-Array checks                   29          0         28        0         1       0
-Input transform               124          0         98        0        26       0
-Input sum check                63          0         48        0        15       0
-Weight transform              109          0         47        0        62       0
-Output transform              112          0         42        0        66       4
-Output checks                  81          0         25        0        56       0
-Activation RAM                108        107          1        0         0       0
-V RAM                          91         91          0        0         0       0
-Weight RAM                     82         82          0        0         0       0
-Accumulator RAM               100        100          0        0         0       0
-Staging RAM                   120        120          0        0         0       0
-Total                       2,000        500        921        0       575       4
+PE partial sum                164          0        146        0        18       0
+PE product                    106          0         93        0        13       0
+PE V, column 0                 95          0         92        0         3       0
+PE V, columns 1-8             107          0         98        0         9       0
+PE active weight              121          0         89        0        32       0
+PE shadow weight               82          0         74        0         8       0
+PE valid and swap              48          0         14        0        34       0
+Checksum column                86          0         76        0        10       0
+Skew and weight delay          56          0         48        0         8       0
+Deskew                         65          0         57        0         8       0
+Accumulate stage               89          0         69        0        20       0
+Array checks                   44          0         36        0         8       0
+Input transform               153          0        146        0         7       0
+Input sum check                52          0         49        0         3       0
+Weight transform               88          0         80        0         8       0
+Output transform               95          0         44        0        51       0
+Output checks                  81          0         21        0        60       0
+Activation RAM                114        114          0        0         0       0
+V RAM                          49         49          0        0         0       0
+Weight RAM                    118        118          0        0         0       0
+Accumulator RAM                84         84          0        0         0       0
+Staging RAM                   103        103          0        0         0       0
+Total                       2,000        468      1,232        0       300       0
 ==========================  =====  =========  =========  =======  ========  ======
 
-The four misses are listed below with the layer and pass in which the flip
-fell. Each is a quotient register of the output transform, which then held (Y
-+ 2) >>> 2 after the full-width output-transform check and carried no check of
-its own. The check now takes Y from these registers (section 4.11 of the units
-specification), and the campaign has not been run again since (known issue
-campaign_misses).
-
-==================================================  ===  =======  ================  ===================
-Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass       Effect
-==================================================  ===  =======  ================  ===================
-u_out.u_xform.g_lane[2].q1_reg                      11   179,201  campaign_58, 0    1 output byte wrong
-u_out.u_xform.g_lane[0].q0_reg                      11   221,985  campaign_80, 7    1 output byte wrong
-u_out.u_xform.g_lane[0].q0_reg                      23   447,659  campaign_172, 0   1 output byte wrong
-u_out.u_xform.g_lane[7].q0_reg                      12   508,856  campaign_205, 12  1 output byte wrong
-==================================================  ===  =======  ================  ===================
-
-Runs on earlier designs of the same day missed other flips that are now
-covered: a swap skew register of a PE row (the checksum PE has its own swap
-chain now), an input-transform column offset (the window registers carry
-parity now) and the output-transform tag (the drain tags carry parity now).
-One of them also missed a flip of the weight transform's row index, which
-the row tag code now corrects (section 4.10 of the units specification).
+Runs on earlier designs missed other flips that are now covered: a swap skew
+register of a PE row (the checksum PE has its own swap chain now), an
+input-transform column offset (the window registers carry parity now), the
+output-transform tag (the drain tags carry parity now), the weight
+transform's row index (the row tag is corrected now, section 4.10 of the
+units specification) and the output transform's quotient registers, which
+held (Y + 2) >>> 2 after the output-transform check (the check takes Y from
+them now, section 4.11 of the units specification). Those runs also aimed
+several flips of one job at the same pass, and one of them stopped a job
+after three failures of one pass.
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -749,43 +737,40 @@ from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
 one k-group and one chunk per pass. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
-fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
-(seed bracken) on the same earlier design counted 300 flips in 84 jobs and 250,001
-cycles. 74 were corrected, 120 detected and recovered, 105 harmless, none
-stopped and one missed, so 99.67% against the target of 99%. The miss was a
-quotient register of the output transform (u_out.u_xform.g_lane[6].q0_reg bit
-19, cycle 47,259, conv1_campaign_17 pass 3, 1 output byte wrong), as in the
-2,000-flip run. The run left 26 flips in passes rerun for another flip and 18
-RAM flips whose word was not read again out of the count. The table gives the
-classes.
+fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
+run (seed bracken) on the present design counted 300 flips in 95 jobs and
+292,208 cycles. 77 were corrected, 169 detected and recovered, 54 harmless,
+none stopped and none missed, so 100.00% against the target of 99%. The run
+left 15 flips in passes rerun for another flip and 11 RAM flips whose word
+was not read again out of the count. The table gives the classes.
 
-=====================  =====  =========  =========  ========  ======
-Class                  Flips  Corrected  Recovered  Harmless  Missed
-=====================  =====  =========  =========  ========  ======
-PE partial sum            32          0         20        12       0
-PE product                22          0         14         8       0
-PE V, column 0             5          0          2         3       0
-PE V, columns 1-8         13          0          9         4       0
-PE active weight          16          0          8         8       0
-PE shadow weight          13          0          5         8       0
-PE valid and swap          8          0          3         5       0
-Checksum column           12          0          6         6       0
-Skew and weight delay      7          0          3         4       0
-Deskew                    10          0          6         4       0
-Accumulate stage          18          0         11         7       0
-Array checks               4          0          3         1       0
-Input transform           10          0          9         1       0
-Input sum check            7          0          5         2       0
-Weight transform          15          0          5        10       0
-Output transform          22          0          9        12       1
-Output checks             12          0          2        10       0
-Activation RAM            21         21          0         0       0
-V RAM                     14         14          0         0       0
-Weight RAM                12         12          0         0       0
-Accumulator RAM           11         11          0         0       0
-Staging RAM               16         16          0         0       0
-Total                    300         74        120       105       1
-=====================  =====  =========  =========  ========  ======
+==========================  =====  =========  =========  =======  ========  ======
+Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
+==========================  =====  =========  =========  =======  ========  ======
+PE partial sum                 31          0         28        0         3       0
+PE product                     21          0         20        0         1       0
+PE V, column 0                 14          0         13        0         1       0
+PE V, columns 1-8              14          0         13        0         1       0
+PE active weight               19          0         15        0         4       0
+PE shadow weight               10          0          9        0         1       0
+PE valid and swap              12          0          2        0        10       0
+Checksum column                 8          0          4        0         4       0
+Skew and weight delay           7          0          5        0         2       0
+Deskew                          8          0          8        0         0       0
+Accumulate stage               12          0          8        0         4       0
+Array checks                    7          0          7        0         0       0
+Input transform                22          0         20        0         2       0
+Input sum check                 7          0          5        0         2       0
+Weight transform               13          0          6        0         7       0
+Output transform               11          0          6        0         5       0
+Output checks                   7          0          0        0         7       0
+Activation RAM                 21         21          0        0         0       0
+V RAM                          13         13          0        0         0       0
+Weight RAM                     11         11          0        0         0       0
+Accumulator RAM                14         14          0        0         0       0
+Staging RAM                    18         18          0        0         0       0
+Total                         300         77        169        0        54       0
+==========================  =====  =========  =========  =======  ========  ======
 
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone

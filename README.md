@@ -52,13 +52,13 @@ Measured results are filled in by the runs named beside them.
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 99.80% (500 corrected, 921 detected and recovered, 575 harmless, 4 missed), measured before the quotient check and the present aim and crediting rules and not run again since | `make test` (`fault_campaign`) |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (468 corrected, 1,232 detected and recovered, 300 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
 | Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
-| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 99.67% (74 corrected, 120 detected and recovered, 105 harmless, 1 missed), measured as above | `make test` (`conv1_campaign`) |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (77 corrected, 169 detected and recovered, 54 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test` (`conv1_rate`) |
 
 A drain repeat runs under the next pass's accumulate and adds no array
