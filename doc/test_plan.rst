@@ -129,7 +129,9 @@ dv/unit/xform                          V fill against a reference transform, pad
                                        address. Flips in the tile select, window
                                        and rotation registers reported as address
                                        failures. A flip on either side of the
-                                       weight transform leaves the other intact
+                                       weight transform leaves the other intact,
+                                       and a flip of any bit of the row tag
+                                       pipeline leaves every row unchanged
 dv/unit/cluster                        Accumulator words after every pass, n_kb 1 and
                                        8, partial sub-blocks, checksum wrap, lane and
                                        V parity checks on forced flips in V (column
@@ -169,7 +171,10 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        drain ends;
                                        resets in mid-drain with the next command
                                        raised in the first cycle after reset; drain
-                                       length of 64 items. A second bench
+                                       length of 64 items; a flip of any quotient
+                                       bit while it feeds post-processing gives
+                                       one output-transform report for its slot
+                                       before dr_done. A second bench
                                        (tb_dma_wr) checks every output byte of 3x3
                                        and 1x1 write-out passes, written once at its
                                        NHWC address from the right staging byte,
@@ -613,14 +618,32 @@ answers after 8 to 30 cycles with ready rates of 90 to 100%.
 
 Every pass of a job gets one flip. Its site class is drawn with the shares
 below, and inside a class every register bit is equally likely. A register flip
-falls at a random cycle of the stage that uses the site in that pass (V fill,
-accumulate or drain, taken from the command interfaces at sk_top). A RAM flip
-goes into a word that the pass reads afterwards: an activation word of one of
-the pass's tile windows at the start of its V fill, a V word after the V fill
-writes it, a weight row of the k-group during accumulate, an accumulator word
-after one of its writes, and a staging word after the drain writes it. A flip
-that has not fired when a detection is logged waits until its stage starts
-again after the rewind.
+falls at a random cycle of the span in which its site holds the pass's own
+data, counted from the start of the stage that uses the site in that pass (V
+fill, accumulate or drain, taken from the command interfaces at sk_top). The
+span is shifted as follows, so that the flip hits its own pass and no
+neighbour:
+
+- A V fill flip falls 10 cycles (the input transform's depth) into the fill
+  or later, within one cycle per window of the pass. It fires at once when the
+  next fill is taken first, before that fill's windows enter the transform.
+- A PE flip is delayed by the skew of its PE (row plus column plus one), a
+  V skew flip by its row, a deskew flip by 16 cycles and an accumulate stage
+  or array check flip by 24 cycles, within 8 cycles per block of the pass.
+- A flip on the weight path (weight transform, shadow weights, weight delay)
+  falls within the pass's blocks after the first, and ends 12 cycles before
+  the last block, because the rows of a pass's first block are transformed
+  during the pass before and those of the next pass during its last block.
+  A pass of one block cannot be aimed at, and its class is drawn again.
+
+A flip fires only within 2 cycles of its aim. A RAM flip goes into a word that
+the pass reads afterwards: an activation word of one of the pass's tile windows
+at the start of its V fill, a V word after the V fill writes it, a weight row
+of the k-group during accumulate, an accumulator word after one of its writes,
+and a staging word after the drain writes it. After a detection no flip fires
+until a drain that started after it has ended. Drains run in pass order, so
+the failed pass has then been drained again and its rerun met no new flip. A
+flip that has not fired by then waits until its stage starts again.
 
 The site classes are listed below with their share of the flips.
 
@@ -655,9 +678,28 @@ The stages are followed on the command interfaces at sk_top. A V fill names
 its tiles, so a V fill of a pass that was filled before marks a rewind, and
 the accumulate and drain commands after it belong to that pass and the ones
 that follow. Every fault log push is taken at sk_top with its cycle. It is
-charged to the flip of the pass that owns the logged tile, or to the flip of
-the pass after or before it when only that flip's stage suits the logged
-kind. Wrong, missing and repeated output
+credited to a flip only when its source names the flipped site, as listed
+below, first to the flip of the pass that owns the logged tile, then to the
+flip of the pass after or before it, then to the latest such flip. A push
+that names no flipped site is kept on the latest flip as a report naming
+another unit and is not a detection.
+
+=========================  ====================================================
+Flipped site               Sources that name it
+=========================  ====================================================
+A RAM                      The RAM's own source (16 to 20)
+Array p (PE, checksum      Array p (0 to 15), or the accumulate address check
+column, skew, deskew)      (25)
+Shared cluster registers   Any array, or the accumulate address check
+Input transform and its    The input transform (22), or a V parity failure of
+sum check                  any array
+Weight transform           A lane relation failure of any array
+Output transform           The output unit (23)
+Output checks              The output unit, or a drained position (0 to 15)
+Any site                   The sequencer's progress bound (26)
+=========================  ====================================================
+
+Wrong, missing and repeated output
 bytes are charged to the flip of the pass that owns their tile. Every read of
 a flipped RAM word is seen at the RAM and must be followed by one count on the
 scratchpad's correction output within 12 cycles, and CORR_COUNT must equal the
@@ -696,60 +738,51 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 301 jobs and 639,201 cycles. 99.80% of them were
-corrected, detected or harmless, against the target of 99%. The run left 158
-flips in passes discarded or rerun for another flip and 64 RAM flips whose word
-was not read again out of the count. The table gives the classes per site
-class.
+design counted 2,000 flips in 391 jobs and 783,414 cycles. None was missed
+and no job stopped, so 100.00% were corrected, detected or harmless, against
+the target of 99%. No log push named a site other than the flipped one, and
+one flip was charged by time. The run left 94 flips in passes discarded or
+rerun for another flip and 89 RAM flips whose word was not read again out of
+the count. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                159          0        119        0        40       0
-PE product                     96          0         72        0        24       0
-PE V, column 0                 76          0         47        0        29       0
-PE V, columns 1-8             103          0         70        0        33       0
-PE active weight              107          0         56        0        51       0
-PE shadow weight               78          0         55        0        23       0
-PE valid and swap              52          0         17        0        35       0
-Checksum column                86          0         56        0        30       0
-Skew and weight delay          59          0         33        0        26       0
-Deskew                         70          0         50        0        20       0
-Accumulate stage               95          0         57        0        38       0
-Array checks                   29          0         28        0         1       0
-Input transform               124          0         98        0        26       0
-Input sum check                63          0         48        0        15       0
-Weight transform              109          0         47        0        62       0
-Output transform              112          0         42        0        66       4
-Output checks                  81          0         25        0        56       0
-Activation RAM                108        107          1        0         0       0
-V RAM                          91         91          0        0         0       0
-Weight RAM                     82         82          0        0         0       0
-Accumulator RAM               100        100          0        0         0       0
-Staging RAM                   120        120          0        0         0       0
-Total                       2,000        500        921        0       575       4
+PE partial sum                164          0        146        0        18       0
+PE product                    106          0         93        0        13       0
+PE V, column 0                 95          0         92        0         3       0
+PE V, columns 1-8             107          0         98        0         9       0
+PE active weight              121          0         89        0        32       0
+PE shadow weight               82          0         74        0         8       0
+PE valid and swap              48          0         14        0        34       0
+Checksum column                86          0         76        0        10       0
+Skew and weight delay          56          0         48        0         8       0
+Deskew                         65          0         57        0         8       0
+Accumulate stage               89          0         69        0        20       0
+Array checks                   44          0         36        0         8       0
+Input transform               153          0        146        0         7       0
+Input sum check                52          0         49        0         3       0
+Weight transform               88          0         80        0         8       0
+Output transform               95          0         44        0        51       0
+Output checks                  81          0         21        0        60       0
+Activation RAM                114        114          0        0         0       0
+V RAM                          49         49          0        0         0       0
+Weight RAM                    118        118          0        0         0       0
+Accumulator RAM                84         84          0        0         0       0
+Staging RAM                   103        103          0        0         0       0
+Total                       2,000        468      1,232        0       300       0
 ==========================  =====  =========  =========  =======  ========  ======
 
-The four misses are listed below with the layer and pass in which the flip
-fell. Each is a quotient register of the output transform, which holds (Y +
-2) >>> 2 after the full-width output-transform check and carries no check of
-its own (known issue campaign_misses).
-
-==================================================  ===  =======  ================  ===================
-Register (under sk_tb_top.u_dut)                    Bit  Cycle    Layer, pass       Effect
-==================================================  ===  =======  ================  ===================
-u_out.u_xform.g_lane[2].q1_reg                      11   179,201  campaign_58, 0    1 output byte wrong
-u_out.u_xform.g_lane[0].q0_reg                      11   221,985  campaign_80, 7    1 output byte wrong
-u_out.u_xform.g_lane[0].q0_reg                      23   447,659  campaign_172, 0   1 output byte wrong
-u_out.u_xform.g_lane[7].q0_reg                      12   508,856  campaign_205, 12  1 output byte wrong
-==================================================  ===  =======  ================  ===================
-
-Runs on earlier designs of the same day missed other flips that are now
-covered: a swap skew register of a PE row (the checksum PE has its own swap
-chain now), an input-transform column offset (the window registers carry
-parity now) and the output-transform tag (the drain tags carry parity now).
-One of them also missed a flip of the weight transform's row index (known
-issue wt_row_index).
+Runs on earlier designs missed other flips that are now covered: a swap skew
+register of a PE row (the checksum PE has its own swap chain now), an
+input-transform column offset (the window registers carry parity now), the
+output-transform tag (the drain tags carry parity now), the weight
+transform's row index (the row tag is corrected now, section 4.10 of the
+units specification) and the output transform's quotient registers, which
+held (Y + 2) >>> 2 after the output-transform check (the check takes Y from
+them now, section 4.11 of the units specification). Those runs also aimed
+several flips of one job at the same pass, and one of them stopped a job
+after three failures of one pass.
 
 A job without an end is charged to the latest flip of the job, which need not
 be its cause, so the log lists every flip of the job. A run before the loop
@@ -765,43 +798,40 @@ from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
 one k-group and one chunk per pass. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
-fails below 99%. Its figure is kept apart from the 2,000-flip figure. One run
-(seed bracken) on the present design counted 300 flips in 84 jobs and 250,001
-cycles. 74 were corrected, 120 detected and recovered, 105 harmless, none
-stopped and one missed, so 99.67% against the target of 99%. The miss was a
-quotient register of the output transform (u_out.u_xform.g_lane[6].q0_reg bit
-19, cycle 47,259, conv1_campaign_17 pass 3, 1 output byte wrong), as in the
-2,000-flip run. The run left 26 flips in passes rerun for another flip and 18
-RAM flips whose word was not read again out of the count. The table gives the
-classes.
+fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
+run (seed bracken) on the present design counted 300 flips in 95 jobs and
+292,208 cycles. 77 were corrected, 169 detected and recovered, 54 harmless,
+none stopped and none missed, so 100.00% against the target of 99%. The run
+left 15 flips in passes rerun for another flip and 11 RAM flips whose word
+was not read again out of the count. The table gives the classes.
 
-=====================  =====  =========  =========  ========  ======
-Class                  Flips  Corrected  Recovered  Harmless  Missed
-=====================  =====  =========  =========  ========  ======
-PE partial sum            32          0         20        12       0
-PE product                22          0         14         8       0
-PE V, column 0             5          0          2         3       0
-PE V, columns 1-8         13          0          9         4       0
-PE active weight          16          0          8         8       0
-PE shadow weight          13          0          5         8       0
-PE valid and swap          8          0          3         5       0
-Checksum column           12          0          6         6       0
-Skew and weight delay      7          0          3         4       0
-Deskew                    10          0          6         4       0
-Accumulate stage          18          0         11         7       0
-Array checks               4          0          3         1       0
-Input transform           10          0          9         1       0
-Input sum check            7          0          5         2       0
-Weight transform          15          0          5        10       0
-Output transform          22          0          9        12       1
-Output checks             12          0          2        10       0
-Activation RAM            21         21          0         0       0
-V RAM                     14         14          0         0       0
-Weight RAM                12         12          0         0       0
-Accumulator RAM           11         11          0         0       0
-Staging RAM               16         16          0         0       0
-Total                    300         74        120       105       1
-=====================  =====  =========  =========  ========  ======
+==========================  =====  =========  =========  =======  ========  ======
+Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
+==========================  =====  =========  =========  =======  ========  ======
+PE partial sum                 31          0         28        0         3       0
+PE product                     21          0         20        0         1       0
+PE V, column 0                 14          0         13        0         1       0
+PE V, columns 1-8              14          0         13        0         1       0
+PE active weight               19          0         15        0         4       0
+PE shadow weight               10          0          9        0         1       0
+PE valid and swap              12          0          2        0        10       0
+Checksum column                 8          0          4        0         4       0
+Skew and weight delay           7          0          5        0         2       0
+Deskew                          8          0          8        0         0       0
+Accumulate stage               12          0          8        0         4       0
+Array checks                    7          0          7        0         0       0
+Input transform                22          0         20        0         2       0
+Input sum check                 7          0          5        0         2       0
+Weight transform               13          0          6        0         7       0
+Output transform               11          0          6        0         5       0
+Output checks                   7          0          0        0         7       0
+Activation RAM                 21         21          0        0         0       0
+V RAM                          13         13          0        0         0       0
+Weight RAM                     11         11          0        0         0       0
+Accumulator RAM                14         14          0        0         0       0
+Staging RAM                    18         18          0        0         0       0
+Total                         300         77        169        0        54       0
+==========================  =====  =========  =========  =======  ========  ======
 
 The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
@@ -849,34 +879,45 @@ beside its proof form in ``rtl/chk/sk_seq_order_chk.sv``, which is bound to
 
 The tasks and their results are listed below.
 
-=========  ============================================  ==========================
-Task       Property                                      Form and result
-=========  ============================================  ==========================
-order      A write-out only of a committed pass; at      Bounded, depth 40: passes
-           most two committed passes wait; no commit
-           of a drain with an output-unit report or
-           after a stop
-fields     Write-outs in commit order, each with the     Bounded, depth 48: fails
-           fields of its own drain                       at depth 44, passes at 40
-                                                         (known issue)
-rerun      Every V fill and drain is of a pass between   Bounded, depth 40: passes
-           the commit point and the walk, so no
-           committed or written pass runs again
-once       No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
-           write-out twice in a job; region offsets      kept: not run to the end
-           never overlap the region origin               (known issue)
-retry      The failure count at the commit point stays   abc pdr, unbounded:
-           within two while the job runs                 undecided (known issue)
-third      A failure charged to a pass that already has  k-induction, depth 8:
-           two stops the job in the next cycle           proved
-stop       A stop reaches the idle state within 96       abc pdr, unbounded:
-           cycles in which no neighbour owes an answer   undecided (known issue)
-=========  ============================================  ==========================
+===========  ============================================  ==========================
+Task         Property                                      Form and result
+===========  ============================================  ==========================
+order        A write-out only of a committed pass; at      Bounded, depth 40: passes
+             most two committed passes wait; no commit
+             of a drain with an output-unit report or
+             after a stop
+fields       Write-outs in commit order, each with the     Bounded, depth 48: fails
+             fields of its own drain                       at depth 44, passes at 40
+                                                           (known issue)
+rerun        Every V fill and drain is of a pass between   Bounded, depth 40: passes
+             the commit point and the walk, so no
+             committed or written pass runs again
+once         No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
+             write-out twice in a job; region offsets      kept: not run to the end
+             never overlap the region origin               (known issue)
+retry        The failure count at the commit point stays   Bounded, depth 32, short
+             within two while the job runs                 quiet time: passes
+reach_third  Cover: a third failure of one pass after two  Cover, depth 32, short
+             reruns                                        quiet time: reached at
+                                                           step 16
+third        A failure charged to a pass that already has  k-induction, depth 8:
+             two stops the job in the next cycle           proved
+stop         A stop reaches the idle state within 96       abc pdr, unbounded:
+             cycles in which no neighbour owes an answer   undecided (known issue)
+===========  ============================================  ==========================
 
 A bounded run starts from reset. A rerun waits 64 cycles without an item
-before its rewind, so no bounded run reaches a third failure through reruns.
-A drain repeat waits no quiet time, so a third failure through the drain is
-now within reach of a bounded run, but no bounded task was run for it. The
+before its rewind, which puts a third failure through reruns out of reach of
+a bounded run. The retry and reach_third tasks therefore cut the sequencer's
+quiet signal free and let it rise once the issue has been idle for 8 cycles,
+and the harness's cluster answers within 2 cycles of the last item, so that
+every report still comes before the rewind. Every trace of the design with
+such a cluster is a trace of these runs, because the design's quiet time is
+longer. The retry bound then holds to depth 32 (``make formal-retry``, 4
+minutes on a shared machine), and the cover of reach_third shows a third
+failure after two reruns at step 16 (``make formal-reach_third``). The
+unbounded proof on the full quiet time is still open (known issue
+formal_retry). The
 third-failure path is covered by the ``third`` proof, by the unit test (three
 drain failures of one pass among them) and by the SVA form in every
 top-level retry test. The results in the table were taken before the drain
