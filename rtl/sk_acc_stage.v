@@ -426,6 +426,11 @@ module sk_acc_stage (
       reg [           SK_NARR-1:0] item_par_reg    [1:TAG_STAGES];
       reg [SK_NARR*SK_ACCB_AW-1:0] item_addr_reg   [1:TAG_STAGES];
 
+      // A word written in the cycle before its read is taken from the
+      // forward. Its RAM read is not made, because it would return the old
+      // word, and an old word that was never written can fail its ECC.
+      wire [SK_NARR-1:0] read_forwarded;
+
       always @(posedge clk) begin : item_valid_shift
         integer stage;
 
@@ -436,8 +441,8 @@ module sk_acc_stage (
             item_valid_reg[stage] <= {SK_NARR{1'b0}};
           end
         end else begin
-          item_rd_en_reg    <= sissue_valid & ~sissue_first;
-          item_rd_any_reg   <= |(sissue_valid & ~sissue_first);
+          item_rd_en_reg    <= sissue_valid & ~sissue_first & ~read_forwarded;
+          item_rd_any_reg   <= |(sissue_valid & ~sissue_first & ~read_forwarded);
           item_valid_reg[1] <= sissue_valid;
           for (stage = 2; stage <= TAG_STAGES; stage = stage + 1) begin
             item_valid_reg[stage] <= item_valid_reg[stage-1];
@@ -465,6 +470,12 @@ module sk_acc_stage (
       reg [           SK_NARR-1:0] item_wr_par_reg;
       reg [         SK_PASS_W-1:0] ctx_wr_pass_reg;
       reg                          ctx_done_reg;
+
+      for (p = 0; p < SK_NARR; p = p + 1) begin : g_read_forwarded
+        assign read_forwarded[p] = item_wr_en_reg[p] && (wr_half_reg == issue_half)
+            && (item_wr_addr_reg[p*SK_ACCB_AW+:SK_ACCB_AW]
+                == sissue_addr[p*SK_ACCB_AW+:SK_ACCB_AW]);
+      end
 
       always @(posedge clk) begin
         if (rst) begin

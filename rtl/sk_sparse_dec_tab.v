@@ -187,7 +187,7 @@ module sk_sparse_dec_tab (
       wire [PCNT_W:0] add = {1'b0, a_home_reg[r*PCNT_W+:PCNT_W]} +
           {1'b0, a_guest_reg[r*PCNT_W+:PCNT_W]};
       always @(posedge clk) begin
-        if (clear) begin
+        if (rst || clear) begin
           len_reg[r*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
         end else if (len_load) begin
           len_reg[r*LEN_W+:LEN_W] <= {{(LEN_W - SK_BLKCNT_W) {1'b0}}, len_value};

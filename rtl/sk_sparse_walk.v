@@ -114,7 +114,21 @@ module sk_sparse_walk (
   wire push = lrd_back_reg[SK_SPAD_RD_LAT];
   wire [     PTR_W+1:0]    queue_used = {1'b0, queue_count_reg} + {{(PTR_W + 1) {1'b0}}, lrd_en_reg}
       + {{(PTR_W + 1) {1'b0}}, lrd_back_reg[1]} + {{(PTR_W + 1) {1'b0}}, push};
-  wire fetch_more = (fetch_ptr_reg != len) && (queue_used < DEPTH[PTR_W+1:0]);
+  // Reading stops once the list end is fetched and starts again at the next
+  // pass start, so no read meets a decoder load of the banks and lists.
+  reg fetch_on_reg;
+
+  wire fetch_more = fetch_on_reg && (fetch_ptr_reg != len) && (queue_used < DEPTH[PTR_W+1:0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetch_on_reg <= 1'b0;
+    end else if (flush) begin
+      fetch_on_reg <= 1'b1;
+    end else if (fetch_ptr_reg == len) begin
+      fetch_on_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

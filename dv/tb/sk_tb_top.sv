@@ -202,6 +202,27 @@ module sk_tb_top #(
     end
   end
 
+  // Accumulator port trace of array 0 for debugging, with +TRACE_ACC
+  bit trace_acc;
+
+  initial trace_acc = $test$plusargs("TRACE_ACC");
+
+  always @(posedge sys.clk) begin
+    if (trace_acc) begin
+      if (u_dut.u_spad.sacc_wr_en[0] || u_dut.u_spad.acc_wr_en)
+        $display("[%0d] acc write: half %0d address %0d (dense %0d)", sys.cycle,
+                 u_dut.u_spad.acc_wr_half, u_dut.u_spad.sacc_wr_addr[5:0],
+                 u_dut.u_spad.acc_wr_addr);
+      if (u_dut.u_spad.sacc_rd_en[0] || u_dut.u_spad.acc_rd_en)
+        $display("[%0d] acc read: half %0d address %0d (dense %0d)", sys.cycle,
+                 u_dut.u_spad.acc_rd_half, u_dut.u_spad.sacc_rd_addr[5:0],
+                 u_dut.u_spad.acc_rd_addr);
+      if (u_dut.u_spad.dacc_rd_en)
+        $display("[%0d] drain read: half %0d address %0d", sys.cycle, u_dut.u_spad.dacc_rd_half,
+                 u_dut.u_spad.dacc_rd_addr);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
