@@ -398,16 +398,18 @@ module sk_out #(
   wire             acc_guest = acc_pipe_guest[RD_LAT-1];
   wire [TAG_W-1:0] acc_tag = acc_pipe_tag[(RD_LAT-1)*TAG_W+:TAG_W];
 
-  // Expected counts of the word, asked one cycle before its data returns
-  reg  [KBL_W-1:0] cnt_kb_reg;
+  // Expected counts of the word, asked with its read. They return while the
+  // scratchpad decodes the word, which drops the ECC flags of a word that no
+  // block reaches, and are held one cycle to meet the data.
+  reg [SK_NARR*SK_BLKCNT_W-1:0] cnt_data_reg;
 
   always @(posedge clk) begin
-    cnt_kb_reg <= dacc_rd_addr_reg[KBL_W-1:0];
+    cnt_data_reg <= cnt_rd_data;
   end
 
-  assign cnt_rd_en    = (SPARSE != 0) & acc_pipe_valid[RD_LAT-2];
-  assign cnt_rd_kb    = cnt_kb_reg;
-  assign cnt_rd_guest = (SPARSE != 0) & acc_pipe_guest[RD_LAT-2];
+  assign cnt_rd_en    = (SPARSE != 0) & dacc_rd_en_reg;
+  assign cnt_rd_kb    = dacc_rd_addr_reg[KBL_W-1:0];
+  assign cnt_rd_guest = (SPARSE != 0) & dacc_guest_reg;
 
   // =========================================================================
   // Parameter read
@@ -498,7 +500,7 @@ module sk_out #(
 
       // A sparse word that no block of the pass reaches holds stale data.
       // It is taken as zero, count included, so its checks pass.
-      wire [SK_BLKCNT_W-1:0] blocks = cnt_rd_data[p*SK_BLKCNT_W+:SK_BLKCNT_W];
+      wire [SK_BLKCNT_W-1:0] blocks = cnt_data_reg[p*SK_BLKCNT_W+:SK_BLKCNT_W];
       wire                   unreached = (SPARSE != 0) && (blocks == {SK_BLKCNT_W{1'b0}});
 
       assign drain_words[p*SK_ACCB_DW+:SK_ACCB_DW] = unreached ? {SK_ACCB_DW{1'b0}} :
@@ -822,7 +824,7 @@ module sk_out #(
       .in_valid    (acc_capture),
       .in_guest    (acc_guest),
       .in_slot     (acc_tag[TAG_SLOT+:SK_SLOT_W]),
-      .in_expect   (cnt_rd_data),
+      .in_expect   (cnt_data_reg),
       .in_word     (drain_words),
       .y_valid     (xf_y_valid),
       .y_row       (xf_y_row),

@@ -69,6 +69,7 @@ module sk_spad #(
     dacc_rd_half,
     dacc_rd_addr,
     dacc_rd_data,
+    dacc_rd_skip,
     stg_wr_en,
     stg_wr_half,
     stg_wr_addr,
@@ -169,6 +170,7 @@ module sk_spad #(
   input wire dacc_rd_half;
   input wire [SK_ACCB_AW-1:0] dacc_rd_addr;
   output wire [SK_NARR*SK_ACCB_CW-1:0] dacc_rd_data;
+  input wire [SK_NARR-1:0] dacc_rd_skip;
 
   // Staging
   input wire stg_wr_en;
@@ -634,6 +636,26 @@ module sk_spad #(
   wire [SK_NARR*SK_ACCB_AW-1:0] dacc_dec_addr;
   wire [SK_NARR*ACC_CODES-1:0] dacc_sbe;
 
+  // Drain words that no block of the pass reaches are never used, and after
+  // reset they can hold any bits, so their ECC flags are dropped. The mask
+  // comes in the decode cycle, one cycle after the read.
+  reg  [          SK_NARR-1:0] dacc_skip_reg;
+  wire [SK_NARR*ACC_CODES-1:0] dacc_dbe_kept;
+  wire [SK_NARR*ACC_CODES-1:0] dacc_sbe_kept;
+
+  always @(posedge clk) begin
+    dacc_skip_reg <= dacc_rd_skip;
+  end
+
+  generate
+    for (b = 0; b < SK_NARR; b = b + 1) begin : g_dacc_skip
+      assign dacc_dbe_kept[b*ACC_CODES+:ACC_CODES] = dacc_dec_dbe[b*ACC_CODES+:ACC_CODES] &
+          {ACC_CODES{~dacc_rd_skip[b]}};
+      assign dacc_sbe_kept[b*ACC_CODES+:ACC_CODES] = dacc_sbe[b*ACC_CODES+:ACC_CODES] &
+          {ACC_CODES{~dacc_skip_reg[b]}};
+    end
+  endgenerate
+
   generate
     for (b = 0; b < SK_NARR; b = b + 1) begin : g_acc
       wire [  2*ACC_CW-1:0] code;
@@ -862,9 +884,9 @@ module sk_spad #(
       acc_any[array] = |acc_dec_dbe[array*ACC_CODES+:ACC_CODES];
       acc_lane[array*4+:4] =
           first_set({{(16 - ACC_CODES) {1'b0}}, acc_dec_dbe[array*ACC_CODES+:ACC_CODES]});
-      dacc_any[array] = |dacc_dec_dbe[array*ACC_CODES+:ACC_CODES];
+      dacc_any[array] = |dacc_dbe_kept[array*ACC_CODES+:ACC_CODES];
       dacc_lane[array*4+:4] =
-          first_set({{(16 - ACC_CODES) {1'b0}}, dacc_dec_dbe[array*ACC_CODES+:ACC_CODES]});
+          first_set({{(16 - ACC_CODES) {1'b0}}, dacc_dbe_kept[array*ACC_CODES+:ACC_CODES]});
     end
     acc_first  = first_set(acc_any);
     dacc_first = first_set(dacc_any);
@@ -991,7 +1013,7 @@ module sk_spad #(
     for (array = 0; array < SK_NARR; array = array + 1) begin
       for (code = 0; code < ACC_CODES; code = code + 1) begin
         array_count_next[array*5+:5] = array_count_next[array*5+:5] +
-            {4'd0, acc_sbe[array*ACC_CODES+code]} + {4'd0, dacc_sbe[array*ACC_CODES+code]};
+            {4'd0, acc_sbe[array*ACC_CODES+code]} + {4'd0, dacc_sbe_kept[array*ACC_CODES+code]};
       end
       array_count_next[array*5+:5] = array_count_next[array*5+:5] +
           {4'd0, wb_sbe[array*2]} + {4'd0, wb_sbe[array*2+1]} + {4'd0, bl_sbe[array]};

@@ -344,6 +344,7 @@ module sk_top #(
   wire [         SK_NARR*SK_BL_DW-1:0] bl_rd_data;
   wire [      SK_NARR*SK_BLKCNT_W-1:0] sd_len;
   wire                                 cnt_rd_en;
+  wire [                  SK_NARR-1:0] dacc_rd_skip;
   wire [                          2:0] cnt_rd_kb;
   wire                                 cnt_rd_guest;
   wire [      SK_NARR*SK_BLKCNT_W-1:0] cnt_rd_data;
@@ -787,6 +788,7 @@ module sk_top #(
       .dacc_rd_half  (dacc_rd_half),
       .dacc_rd_addr  (dacc_rd_addr),
       .dacc_rd_data  (dacc_rd_data),
+      .dacc_rd_skip  (dacc_rd_skip),
       .stg_wr_en     (stg_wr_en),
       .stg_wr_half   (stg_wr_half),
       .stg_wr_addr   (stg_wr_addr),
@@ -991,6 +993,8 @@ module sk_top #(
   // =========================================================================
   // Sparse weight decoder
   // =========================================================================
+  genvar r;
+
   generate
     if (SPARSE != 0) begin : g_sparse
       sk_sparse_dec u_sparse_dec (
@@ -1029,7 +1033,12 @@ module sk_top #(
           .cnt_rd_guest (cnt_rd_guest),
           .cnt_rd_data  (cnt_rd_data)
       );
+      // A drain word whose expected count is 0 is never used
+      for (r = 0; r < SK_NARR; r = r + 1) begin : g_skip
+        assign dacc_rd_skip[r] = cnt_rd_data[r*SK_BLKCNT_W+:SK_BLKCNT_W] == {SK_BLKCNT_W{1'b0}};
+      end
     end else begin : g_dense
+      assign dacc_rd_skip  = {SK_NARR{1'b0}};
       // Decoder requests and count reads go nowhere in the dense build
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_sparse = &{1'b0, sd_valid, sd_first, sd_again, sd_kb0, sd_nkb, sd_rd_ready,

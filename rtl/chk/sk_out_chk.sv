@@ -196,21 +196,15 @@ module sk_out_chk #(
     end
   endgenerate
 
-  // Expected counts are asked for one cycle after the read, for its kb and side
+  // Expected counts are asked with the read, for its kb and side
   generate
     if (SPARSE != 0) begin : g_sparse_cnt
       a_cnt_rd :
-      assert property (@(posedge clk) disable iff (rst) cnt_rd_en |-> $past(dacc_rd_en));
-
-      a_cnt_rd_follow :
-      assert property (@(posedge clk) disable iff (rst) dacc_rd_en |=> cnt_rd_en);
+      assert property (@(posedge clk) disable iff (rst) cnt_rd_en == dacc_rd_en);
 
       a_cnt_rd_word :
-      assert property (@(posedge clk) disable iff (rst) cnt_rd_en |-> cnt_rd_kb == $past(
-          dacc_rd_addr[2:0]
-      ) && cnt_rd_guest == $past(
-          dacc_rd_addr[5]
-      ));
+      assert property (@(posedge clk) disable iff (rst) cnt_rd_en |-> cnt_rd_kb == dacc_rd_addr[2:0]
+          && cnt_rd_guest == dacc_rd_addr[5]);
     end else begin : g_dense_cnt
       a_cnt_idle :
       assert property (@(posedge clk) disable iff (rst) !cnt_rd_en);

@@ -145,6 +145,7 @@ module tb_spad_sparse;
       .dacc_rd_half  (dacc_rd_half),
       .dacc_rd_addr  (dacc_rd_addr),
       .dacc_rd_data  (dacc_rd_data),
+      .dacc_rd_skip  ({SK_NARR{1'b0}}),
       .stg_wr_en     (1'b0),
       .stg_wr_half   (1'b0),
       .stg_wr_addr   ('0),
