@@ -560,6 +560,38 @@ there reads back another word of the pass, or a word outside it, so one
 word goes unchecked for a double error or a correct pass is rerun, and no
 output is changed.
 
+3.5 Sparse sequencing
+---------------------
+
+In the sparse build the sequencer walks the k-groups outermost and, within
+each, the regions in Z-Morton order, so every region is filled once per
+k-group. A sub-block is an aligned 2x2 square of the region's Z order (codes 4
+m to 4 m + 3). An edge square holds only the tiles that exist, in slots in Z
+order. V fills take fixed chunks of 8 cbs (``vf_cb0`` = 8 j).
+
+Each k-group has one parameter fill and one decoder load (``sd_*``, with
+``sd_first`` for the job's first k-group). A load is raised when the previous
+load has ended and every pass of the previous k-group has committed, and the
+k-group is ready when both its fill and its load are done. There is no weight
+streaming in the sparse build.
+
+One chunk command (``sw_*``) is raised per pass and chunk. It waits for the
+``sw_done`` of the previous command, for its k-group to be ready, for its V
+half (``vf_near``) and for its pass to be less than two passes past the commit
+point. While a chunk command waits or is open, ``busy_pulse`` is high, so
+BUSY_CYCLES counts the walkers' gaps as busy.
+
+A load that ends with ``sd_err`` stops the job with status 0x07 (BAD_WEIGHTS)
+and no suspect, log entry or ERR_ADDR change. V, weight bank and block list
+double errors are charged to ``cl_rd_pass``. A weight bank or block list
+double error reloads the k-group (``sd_again``) in step 3 of the recovery,
+after the other refetches and before the rewind. A chunk command that is not
+answered within SK_DONE_BOUND cycles is a lost command (source 26, syndrome
+3), and so is a decoder load that does not end within 16,384 cycles (syndrome
+4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
+when every block goes to one array. A lost load is charged to the pass at the
+commit point and reloaded.
+
 4 Interfaces
 ============
 
@@ -882,9 +914,13 @@ input must be stable from the cycle ``dr_valid`` is raised to ``dr_done``.
 
 In the sparse build an item (slot s, kb) reads the home word ``s x 8 +
 kb_local`` of all 16 arrays and, in the next cycle, the guest word ``(s + 4) x
-8 + kb_local``, so ``dr_ntiles`` is at most 4. One cycle after each read
-request the output unit asks the decoder for the expected counts of that kb
-and side on ``cnt_rd_*``, which return with the data. A word whose expected
+8 + kb_local``, so ``dr_ntiles`` is at most 4. With each read request the
+output unit asks the decoder for the expected counts of that kb and side on
+``cnt_rd_*``. They return in the cycle in which the scratchpad decodes the
+word, and ``sk_top`` passes the arrays whose count is 0 to the scratchpad as
+``dacc_rd_skip``, which drops the ECC flags of those words. Such a word is
+never written in the pass and can hold any bits after a reset. The output
+unit holds the counts one cycle to meet the data. A word whose expected
 count is 0 is taken as zero, count included, so it passes its checks. Every
 other word must hold its array's expected count and meet the lane relation,
 and a failure names the array that holds the word. M of position p is the
@@ -1062,7 +1098,7 @@ cycles later.
 The ports of the decoder are listed below. Widths are those of
 ``rtl/sk_defs.vh``.
 
-==================  ======  ===========================================
+==================  ======  ==================================================
 Port                Dir     Description
 ==================  ======  ==================================================
 sd_valid, sd_ready  in/out  Load command, taken while the decoder is idle
