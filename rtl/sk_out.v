@@ -165,6 +165,7 @@ module sk_out #(
   wire                 last_kb = ({1'b0, kb_reg} == nkb_reg - 1'b1) | (&kb_reg);
   wire                 last_item = last_slot & last_kb;
   wire [          2:0] last_phase = conv1_reg ? 3'd7 : 3'd1;
+  wire                 check_follow = conv1_reg | (SPARSE != 0);
   wire [    ROW_W-1:0] last_row = conv1_reg ? 3'd7 : 3'd1;
   wire                 wr_last;
   wire                 ck_last_sample;
@@ -197,10 +198,10 @@ module sk_out #(
         end
       end
 
-      // The 1x1 read-back runs between the writes, so only its tail is left
+      // A read-back between the writes leaves only its tail
       ST_WAIT: begin
         if (wr_last) begin
-          state_next = conv1_reg ? ST_FLUSH : ST_CHECK;
+          state_next = check_follow ? ST_FLUSH : ST_CHECK;
           gap_next   = CHECK_GAP[1:0];
         end else if (wait_count_reg == WAIT_BOUND + 6'd2) begin
           state_next = ST_DONE;
@@ -675,9 +676,11 @@ module sk_out #(
   // =========================================================================
   // Staging check
   // =========================================================================
-  // A 1x1 drain writes every second cycle, so each word is read back 3
-  // cycles after its write, between the next two writes. The word has then
-  // left the bank's write buffer for the RAM.
+  // A 1x1 drain, and a sparse 3x3 drain, write at most every second cycle,
+  // so each word is read back 3 cycles after its write, between the next two
+  // writes. The word has then left the bank's write buffer for the RAM. A
+  // sparse pass is short, so a read-back after the last write would set the
+  // pace of the pass pipeline.
   localparam integer CK_DLY = 2;
 
   reg  [          CK_DLY-1:0] wr_dly_valid;
@@ -690,7 +693,7 @@ module sk_out #(
   reg  [          RD_LAT-1:0] ck_pipe_last;
   reg  [RD_LAT*SK_STG_AW-1:0] ck_pipe_addr;
 
-  wire                        ck_follow = conv1_reg & wr_dly_valid[CK_DLY-1];
+  wire                        ck_follow = check_follow & wr_dly_valid[CK_DLY-1];
 
   always @(posedge clk) begin
     if (rst) begin

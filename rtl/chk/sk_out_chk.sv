@@ -235,11 +235,12 @@ module sk_out_chk #(
 
   a_ck_after_wr :
   assert property (@(posedge clk) disable iff (rst)
-    stg_ck_rd_en && !cfg_conv1 |-> wr_age >= 4'(SK_SPAD_WR_LAT));
+    stg_ck_rd_en && !cfg_conv1 && (SPARSE == 0) |-> wr_age >= 4'(SK_SPAD_WR_LAT));
 
-  // A 1x1 read-back takes the word written 3 cycles before
+  // A 1x1 or sparse read-back takes the word written 3 cycles before
   a_ck_follows_wr :
-  assert property (@(posedge clk) disable iff (rst) stg_ck_rd_en && cfg_conv1 |-> $past(
+  assert property (@(posedge clk) disable iff (rst)
+    stg_ck_rd_en && (cfg_conv1 || (SPARSE != 0)) |-> $past(
       stg_wr_en, 3
   ) && stg_ck_rd_addr == $past(
       stg_wr_addr, 3
