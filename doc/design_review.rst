@@ -32,7 +32,9 @@ The findings are listed below.
        block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
      - ``sparse_target`` runs the target layer with 410 of 1,024 blocks
        stored at random places on three seeds and fails above 0.5 of the
-       dense cycles. It is written and waits for the sparse build.
+       dense cycles. It measures 0.501, a listed miss, and 0.56 to 0.62
+       with the guest bitmaps cleared, so the guests do what the fix
+       claims.
    * - DR-2
      - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
        oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
@@ -111,8 +113,8 @@ The findings are listed below.
      - ``retry_target`` measures the added cycles of one transient per stage
        and one activation double error on the dense target layer against two
        passes plus one refetch, and ``retry_stages`` the same on a 12x12x64 to
-       64 layer. The measurement on the sparse build is not built, because
-       the sparse build is not.
+       64 layer. The measurement on the sparse build is not built yet
+       (known issue sparse_recovery_cost).
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.
@@ -125,9 +127,10 @@ The findings are listed below.
        ``detect_acc_tag`` and ``detect_xform_addr`` flip each of them and
        check the report, the rerun and exact output. ``fault_campaign``
        flips the accumulate-stage address and tag registers. ``sparse_retry``
-       puts a double error in a block list word, and waits for the sparse
-       build. The drain's own addresses carry no parity (listed as a known
-       issue).
+       puts a double error in a block list word and checks the reload, the
+       rerun and exact output. The sparse accumulate tags carry the guest
+       bit and the per-array address in their parity. The drain's addresses
+       and tags carry parity too (``detect_drain_addr``).
    * - DR-10
      - Double error in the activation RAM on the target layer. Refetching the
        whole region or k-group costs far more than a tile.

@@ -496,9 +496,9 @@ the direct convolution of section 7.1 bit for bit. For other weights acc can
 exceed 32 bits, and step 1 of section 7.2 saturates it.
 
 In the sparse build 1x1 layers take dense int8 weights (section 5.2) with WFMT
-0. The dense build rejects WFMT 1 with BAD_FORMAT (descriptor check 2). The
-sparse build is not built in this version, and section 8 gives the limits of
-this version.
+0. Every (kb, cb) block of a 1x1 k-group is then held by every array, so a 1x1
+layer with C above 512 does not fit and ends with BAD_WEIGHTS (section 8). The
+dense build rejects WFMT 1 with BAD_FORMAT (descriptor check 2).
 
 6 Job results
 =============
@@ -700,8 +700,11 @@ computes one pixel of a tile, so a 56 x 56 x 64 to 64 layer has 196 tiles and
 ========================
 
 The layer limits are H and W from 1 to 4,096 (at least 3 for OP 0), C from 1
-to 2,048 and K from 1 to 4,096. This version runs dense 3x3 and 1x1 layers
-over all of these limits.
+to 2,048 and K from 1 to 4,096. The dense build runs 3x3 and 1x1 layers over
+all of these limits. The sparse build runs 3x3 layers over all of them when
+no array has more than 64 blocks in a k-group (section 5.4), and 1x1 layers
+with C up to 512. A 1x1 layer with C above 512 ends with BAD_WEIGHTS in the
+sparse build.
 
 A layer with C above 512 streams its weights once per pass, so each weight
 byte serves fewer multiplies. A 3x3 layer is then bound by the weight fetch

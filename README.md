@@ -3,7 +3,10 @@
 Skoll-CNN is an INT8 convolution engine for camera perception. It runs stride-1
 3x3 layers as exact integer Winograd F(2x2, 3x3), and 1x1 layers as plain
 GEMM, on 16 weight-stationary 8x8 arrays (1,024 multipliers), one per Winograd
-position, each with a ninth checksum column. Jobs are layer descriptors in a ring in DRAM. Data moves over
+position, each with a ninth checksum column. Two builds share every unit but
+the weight path: the dense build transforms raw 3x3 weights on chip, and the
+sparse build takes 3x3 weights pruned and transformed in the Winograd domain
+and skips their zero 8x8 blocks. Jobs are layer descriptors in a ring in DRAM. Data moves over
 one 256-bit AXI4 manager, registers sit behind a 32-bit AXI4-Lite subordinate,
 and one level interrupt reports completion and errors.
 
@@ -12,6 +15,7 @@ and one level interrupt reports completion and errors.
               | irq           |
  m_axi <--> sk_dma --> act banks --> sk_xform (B^T d B) --> V banks --> sk_cluster --> acc banks --> sk_out --> staging --> sk_dma
                    --> weight store --> sk_xform (2G g 2G^T) ---------------^  (16 arrays x 8x9 PEs)
+                   --> sk_sparse_dec --> 16 weight banks and block lists ---^  (sparse build)
 ```
 
 ## Features
@@ -24,6 +28,13 @@ and one level interrupt reports completion and errors.
 - Any H and W from 3 to 4,096 (1 with pad 1 and for 1x1 layers), C from 1 to
   2,048, K from 1 to 4,096, byte-granular NHWC addresses and strides. Above
   C = 512 the weight rows of each pass stream through the weight store.
+- Sparse build (`rtl/sk_sparse.f`): weights pruned in the Winograd domain,
+  stored as 8x8 blocks of 12-bit transformed weights with an occupancy bitmap
+  and a guest bitmap per (kb, cb) (`doc/interface.rst`, section 5.4). A
+  decoder loads each k-group into 16 per-array weight banks and block lists
+  with SECDED, every array walks its own list and skips zero blocks, and a
+  block of position p can run on array p + 1 (guest) so that software can
+  balance the arrays. 1x1 layers take dense int8 weights in this build.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
@@ -50,6 +61,7 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
+| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.501, missed (26,369 to 26,397 cycles on three seeds); 0.56 to 0.62 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (468 corrected, 1,232 detected and recovered, 300 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
@@ -60,6 +72,11 @@ Measured results are filled in by the runs named beside them.
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (77 corrected, 169 detected and recovered, 54 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test` (`conv1_rate`) |
+
+The sparse figure misses its target by about 50 cycles. The first measurement of the
+sparse build gave 0.557, and reading the staging words of a sparse drain back
+between its writes brought it to 0.501. The rest of the overhead is listed
+in the known issues (sparse_target, sparse_pass_gap).
 
 A drain repeat runs under the next pass's accumulate and adds no array
 cycles, so its figures only reflect the later write-out of the repeated pass,
@@ -101,12 +118,7 @@ present design is not established.
 ## Known issues
 
 Every known issue, missing feature and missed target is listed, with its
-reason, in `dv/known_issues.txt`. The sparse build is not built yet, so a
-descriptor with the sparse weight format fails as invalid (BAD_FORMAT). Its
-weight stream is specified (`doc/interface.rst`, section 5.4) and the
-reference model already computes sparse layers from it. Its top-level tests
-are written (`doc/test_plan.rst`, section 2.7), and `make lint` and
-`make test` fail on the sparse build until its RTL is in place.
+reason, in `dv/known_issues.txt`.
 
 ## Running
 
@@ -124,7 +136,7 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense and the sparse build |
-| `elab` | Yosys: no latch, combinational loop, undriven or multiply driven net |
+| `elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
 | `mutants-ci` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test, with their tally. The 17 top-level rows share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
