@@ -77,8 +77,10 @@ test: test-model test-unit test-top
 test-model:
 	SK_BUILD=$(CURDIR)/$(BUILD)/model $(PYTHON) -m pytest -q dv/tests
 
+# Unit testbenches build four at a time, each on two cores, because most of a
+# build is one long compile of its largest file
 test-unit:
-	$(MAKE) -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=$(JOBS)
+	$(MAKE) -j 4 -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=2
 
 $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	mkdir -p $(TB_DIR)
@@ -93,7 +95,10 @@ $(TB_SP_BIN): $(RTL_SPARSE) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(TB_SP_VLT)
 	  $(TB_VLT) $(TB_SP_VLT) -f $(SPARSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) \
 	  $(MODEL_C) -o V$(TB_TOP)
 
-test-top: test-top-dense test-top-sparse
+# The two testbenches build side by side, each on half the cores
+test-top:
+	$(MAKE) -j 2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(TB_BIN) $(TB_SP_BIN)
+	$(MAKE) test-top-dense test-top-sparse
 
 test-top-dense: $(TB_BIN)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
