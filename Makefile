@@ -5,6 +5,9 @@
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
+# Verilator's own make must not join a parallel make's job server, where it
+# would get one job slot, so it is run without MAKEFLAGS
+VERILATE   := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
@@ -84,14 +87,14 @@ test-unit:
 
 $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	mkdir -p $(TB_DIR)
-	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
+	$(VERILATE) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
 	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) $(MODEL_C) -o V$(TB_TOP)
 
 # The sparse testbench makes the RAM wrappers visible to VPI, where its RAM
 # deposits find the sparse scratchpad's RAMs
 $(TB_SP_BIN): $(RTL_SPARSE) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(TB_SP_VLT) $(SPARSE_F)
 	mkdir -p $(TB_SP_DIR)
-	$(VERILATOR) $(VL_FLAGS) -Mdir $(TB_SP_DIR) --top-module $(TB_TOP) -GSPARSE=1 \
+	$(VERILATE) $(VL_FLAGS) -Mdir $(TB_SP_DIR) --top-module $(TB_TOP) -GSPARSE=1 \
 	  $(TB_VLT) $(TB_SP_VLT) -f $(SPARSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) \
 	  $(MODEL_C) -o V$(TB_TOP)
 

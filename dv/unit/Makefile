@@ -6,6 +6,9 @@ ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
 JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
+# Verilator's own make must not join a parallel make's job server, where it
+# would get one job slot, so it is run without MAKEFLAGS
+VERILATE  := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
 VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-PINMISSING \
              --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
 
@@ -33,31 +36,31 @@ define run_unit
 endef
 
 secded:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_secded -Mdir $(BUILD)/secded \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_secded -Mdir $(BUILD)/secded \
 	  -f dv/unit/secded/tb_secded.f
 	$(call run_unit,$(BUILD)/secded/Vtb_secded +verilator+seed+$(SEED_OAK),$(BUILD)/secded/oak)
 
 spad_bank:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
 	  rtl/sk_secded_enc.v rtl/sk_ram_1rw.v rtl/sk_ram_1r1w.v rtl/sk_spad_bank.v \
 	  dv/unit/spad_bank/tb_spad_bank_case.sv dv/unit/spad_bank/tb_spad_bank.sv
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_bank/oak)
 	$(call run_unit,$(BUILD)/spad_bank/Vtb_spad_bank +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_bank/pine)
 
 spad_sparse:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_sparse -Mdir $(BUILD)/spad_sparse \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_sparse -Mdir $(BUILD)/spad_sparse \
 	  -f dv/unit/spad_sparse/tb_spad_sparse.f
 	$(call run_unit,$(BUILD)/spad_sparse/Vtb_spad_sparse +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/spad_sparse/oak)
 	$(call run_unit,$(BUILD)/spad_sparse/Vtb_spad_sparse +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/spad_sparse/pine)
 
 xform:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_xform -Mdir $(BUILD)/xform \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_xform -Mdir $(BUILD)/xform \
 	  -f dv/unit/xform/tb_xform.f
 	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/xform/oak)
 	$(call run_unit,$(BUILD)/xform/Vtb_xform +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/xform/pine)
 
 cluster:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster -Mdir $(BUILD)/cluster \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster -Mdir $(BUILD)/cluster \
 	  rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
 	  rtl/chk/sk_cluster_chk.sv rtl/chk/sk_array_chk.sv dv/unit/cluster/tb_cluster.sv
 	$(call run_unit,$(BUILD)/cluster/Vtb_cluster +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/cluster/oak)
@@ -66,7 +69,7 @@ cluster:
 # The sparse cluster's model is about 55 MB of C++, which takes over 20
 # minutes at the default -Os, so it is compiled at -O0.
 cluster_sparse:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster_sparse \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster_sparse \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(BUILD)/cluster_sparse rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_enc.v \
 	  rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
@@ -75,35 +78,35 @@ cluster_sparse:
 	$(call run_unit,$(BUILD)/cluster_sparse/Vtb_cluster_sparse +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster_sparse/rowan)
 
 out:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -Mdir $(BUILD)/out \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -Mdir $(BUILD)/out \
 	  -f dv/unit/out/tb_out.f
 	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/out/oak)
 	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out/pine)
-	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -GSPARSE=1 -Mdir $(BUILD)/out_sparse \
+	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -GSPARSE=1 -Mdir $(BUILD)/out_sparse \
 	  -f dv/unit/out/tb_out.f
 	$(call run_unit,$(BUILD)/out_sparse/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/out_sparse/oak)
 	$(call run_unit,$(BUILD)/out_sparse/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out_sparse/pine)
-	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_dma_wr -Mdir $(BUILD)/dma_wr -f dv/unit/out/tb_dma_wr.f
+	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_dma_wr -Mdir $(BUILD)/dma_wr -f dv/unit/out/tb_dma_wr.f
 	$(call run_unit,$(BUILD)/dma_wr/Vtb_dma_wr +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/dma_wr/oak)
 
 seq:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_seq -Mdir $(BUILD)/seq \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_seq -Mdir $(BUILD)/seq \
 	  $(SEQ_FILES)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq/oak)
 	$(call run_unit,$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq/pine)
 
 sparse_dec:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -Mdir $(BUILD)/sparse_dec \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -Mdir $(BUILD)/sparse_dec \
 	  -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec.f dv/model/sk_model.c dv/model/sk_model_dpi.c
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec/oak)
 	$(call run_unit,$(BUILD)/sparse_dec/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE),$(BUILD)/sparse_dec/pine)
-	cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -GVIA_DMA=1 \
+	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --unroll-count 4 --top-module tb_sparse_dec -GVIA_DMA=1 \
 	  -Mdir $(BUILD)/sparse_dec_dma -CFLAGS "-O2 -I$(ROOT)/dv/model" -f dv/unit/sparse_dec/tb_sparse_dec_dma.f \
 	  dv/model/sk_model.c dv/model/sk_model_dpi.c
 	$(call run_unit,$(BUILD)/sparse_dec_dma/Vtb_sparse_dec +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/sparse_dec_dma/oak)
 
 seq_sparse:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATOR) $(VL_FLAGS) $(PIN_CHECK) -GSPARSE=1 --top-module tb_seq \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) -GSPARSE=1 --top-module tb_seq \
 	  -Mdir $(BUILD)/seq_sparse $(SEQ_FILES)
 	$(call run_unit,$(BUILD)/seq_sparse/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/seq_sparse/oak)
 	$(call run_unit,$(BUILD)/seq_sparse/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/seq_sparse/pine)

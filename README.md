@@ -148,10 +148,12 @@ The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. The longest run,
 `rate_c2048` (650,000 cycles), takes about a minute on its own.
 `.ci/run` on a clean clone with an empty HOME took 27 min 34 s on an 8-core
-machine, with one synthesis run beside it: `lint` and `elab` 1.4 min, `test`
-18.7 min (unit testbenches, the top-level testbench build and 88 top-level
-runs) and `mutants-ci` 7.6 min, of which the shared top-level mutant build
-took 3.4 min. This is above the ten minutes that CI aims at.
+machine before the sparse build was added. The sparse build adds a second
+top-level testbench and five unit testbenches, so `make test` builds the
+unit testbenches four at a time and the two top-level testbenches side by
+side. A clean-clone run of the present version has not been timed to its
+end, so its length is not stated here. It is well above the ten minutes
+that CI aims at.
 
 ## Documents
 
