@@ -208,6 +208,32 @@ The findings are listed below.
        failures of one pass and one failure in each of three passes.
        ``make formal`` proves that a third failure stops the job (task
        third); its retry-bound task is undecided (known issue).
+   * - DR-19
+     - The next k-group's load overlaps the last pass's drain. A drain-port
+       double error reruns that pass after the banks partly hold the next
+       k-group, and the checksum weights formed after the bank keep the lane
+       relation, so the corruption is silent.
+     - High
+     - Banks and lists stay single-buffered. A load is raised only when every
+       pass of the k-group before has committed, and the decoder writes two
+       blocks at once so that the load runs near the bus rate instead.
+     - The load condition is in the sequencer. A directed accumulator double
+       error in the last pass of a k-group on a two-k-group layer is not
+       built yet. The unit testbench of the decoder measures the load rate.
+   * - DR-20
+     - A block-list double error on the sparse target layer. The lost entry
+       can be rebuilt only from all kb tables, whose addresses depend on the
+       popcounts before them, so chained re-reads or a k-group reload exceed
+       two passes plus one refetch.
+     - Medium
+     - The decoder keeps every table row of the k-group on chip with SECDED.
+       After a list double error alone it rebuilds the failing arrays' lists
+       from those rows, one entry per cycle, with no memory read. A row with
+       a double error falls back to a reload.
+     - The decoder's unit testbench (rebuilt lists, fallbacks, rebuild time).
+       sparse_retry places a list double error at the top level. The added
+       cycles on the target layer are not measured yet (known issue
+       sparse_recovery_cost).
 
 2 Smaller corrections
 =====================

@@ -487,6 +487,14 @@ Error  Condition                                                               S
 3      A stream ends past the top of the address space (S_kb + L_kb > 2^40)    0x07
 =====  ======================================================================  ======
 
+The tables of a k-group are read from memory once per load of that k-group,
+and the checks above, the block offsets and the array and list entry of every
+block are taken from that one read. Table bytes that change in memory while a
+k-group loads are therefore either not seen at all or seen as a whole table
+read later, and a block never moves to another array or entry within the load.
+Each block is read once, when it is loaded. A reload of the k-group after a
+weight RAM double error reads the tables again.
+
 The result of a sparse layer is the Winograd convolution of section 7.1 with U
 taken from the stream. For every tile, k and p the accumulation M[p] is the sum
 over all c of U[k][c][p] x V[c][p], modulo 2^32 as a signed value, whichever

@@ -114,8 +114,11 @@ dv/unit/spad_sparse                    Scratchpad of the sparse build against th
                                        reads, reads right after a write; single
                                        flips corrected and counted on corr_inc,
                                        double flips reported with source, half and
-                                       address, the report order when several
-                                       meet in one cycle, and a reset in
+                                       address, the per-array bank and list
+                                       double error flags of the decoder, the
+                                       report order when several meet in one
+                                       cycle, bank and list writes through either
+                                       of the two write ports, and a reset in
                                        mid-traffic followed by writes in its first
                                        cycle that are read back in the next
 dv/unit/xform                          V fill against a reference transform, padding
@@ -242,7 +245,20 @@ dv/unit/sparse_dec                     Sparse decoder against streams packed by 
                                        random parameter fills of the weight client
                                        in the same read slot, each checked against
                                        the parameter table, and the flushes as
-                                       dma_stop
+                                       dma_stop. Eight loads whose table bytes are
+                                       rewritten in memory once every table of the
+                                       k-group has been read must keep the layout
+                                       of that first read. Eight random 3x3
+                                       k-groups get list double errors on one to
+                                       three arrays: the rebuilt lists are checked
+                                       entry by entry, with no memory read and no
+                                       bank write; with a bank double error as
+                                       well, and with two flipped bits in a kept
+                                       table row, the k-group is loaded again and
+                                       checked whole; one flipped bit in a kept
+                                       row still allows the rebuild. A list error
+                                       on a 1x1 k-group reloads it. The load rate
+                                       of a 64-channel k-group is printed
 =====================================  ===============================================
 
 2.3 Top-level tests

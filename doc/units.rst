@@ -584,8 +584,9 @@ BUSY_CYCLES counts the walkers' gaps as busy.
 A load that ends with ``sd_err`` stops the job with status 0x07 (BAD_WEIGHTS)
 and no suspect, log entry or ERR_ADDR change. V, weight bank and block list
 double errors are charged to ``cl_rd_pass``. A weight bank or block list
-double error reloads the k-group (``sd_again``) in step 3 of the recovery,
-after the other refetches and before the rewind. A chunk command that is not
+double error sends ``sd_again`` in step 3 of the recovery, after the other
+refetches and before the rewind. The decoder then reloads the k-group, or
+rebuilds only the failing lists (section 4.14). A chunk command that is not
 answered within SK_DONE_BOUND cycles is a lost command (source 26, syndrome
 3), and so is a decoder load that does not end within 16,384 cycles (syndrome
 4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
@@ -1090,10 +1091,11 @@ In the sparse build ``sk_sparse_dec`` loads the blocks of one k-group into the
 k-group and the decoder answers it with one ``sd_done`` pulse. The streams of
 a command start at ``cfg_wt_addr`` when ``sd_first`` is set, where the streams
 of the previous command ended otherwise, and where the previous command's
-streams started when ``sd_again`` is set. ``sd_again`` reloads the same kbs
-after a weight-bank or list double error. ``flush`` (the sequencer's
-``dma_stop``) drops the load, and the decoder is idle and ready again two
-cycles later.
+streams started when ``sd_again`` is set. ``sd_again`` follows a weight-bank or
+list double error. It reloads the same kbs, or, when only lists failed, it
+rebuilds those lists from the table rows kept on chip (see below).
+``flush`` (the sequencer's ``dma_stop``) drops the load or rebuild, and the
+decoder is idle and ready again two cycles later.
 
 The ports of the decoder are listed below. Widths are those of
 ``rtl/sk_defs.vh``.
@@ -1110,8 +1112,14 @@ sd_err              out     Valid with ``sd_done``: a format error of the
 sd_rd_*             out/in  Run request: beat-aligned address and beat count
 sd_beat_*           in/out  Returned beats, in request order. A beat is sent
                             only in a cycle in which ``sd_beat_ready`` is high
-wb_wr_*, bl_wr_*    out     Bank word and list entry writes, one address and
-                            one word shared by the enabled arrays
+wb_wr_*, bl_wr_*    out     Bank word and list entry writes on two ports
+                            (address and word each). ``wb_wr_en`` and
+                            ``bl_wr_en`` hold one bit per array, and bit r of
+                            ``wb_wr_lane`` or ``bl_wr_lane`` selects the port
+                            that array r takes
+wb_array_dbe,       in      Double error in a weight bank or list read of
+bl_array_dbe                array r (bit r), from the scratchpad's decode
+                            stage
 sd_len              out     List entries per array, valid from ``sd_done`` to
                             the next command
 cnt_rd_*            in/out  Entries per (array, kb_local, guest), returned in
@@ -1122,10 +1130,10 @@ A 3x3 load has two phases. The first reads the table of every kb of the
 k-group, one kb after the other, because the table of kb gives the start of
 kb + 1. It counts the blocks of every array, of every (array, kb_local, guest)
 and of every table beat, and it finds the three format errors. The second
-phase walks the chunks, and within a chunk the kbs. For each (chunk, kb) it
-reads the table beat again and then the chunk's blocks as one run, whose
-length is known from the first phase, so the runs of the second phase are
-requested back to back without waiting for data. A block run starts 4 x (CB
+phase walks the chunks, and within a chunk the kbs. For each (chunk, kb) that
+has blocks it takes the table beat from the row store and reads the chunk's
+blocks as one run, whose length is known from the first phase, so the runs of
+the second phase are requested back to back without waiting for data. A block run starts 4 x (CB
 mod 8) bytes into its first beat and takes 3 beats per block and one more
 when that offset is not zero. The beats are realigned, and each block is
 written as four bank words at 4 n to 4 n + 3 of its array, with its list
@@ -1133,17 +1141,40 @@ entry in the cycle of word 0, where n is the array's entry count so far.
 Block n of an array therefore sits at list entry n, and the list is in
 chunk, kb, cb and position order.
 
-The bank and list ports carry one word per cycle, so a block takes 4 cycles
-while the bus delivers it in 3. A 3x3 load is bound by these writes: a
-64-channel k-group at 40% occupancy (406 blocks) loads in 1,690 cycles, 4.16
-cycles per block, from a memory that never stalls (``make test-unit``, seed oak of
-``dv/unit/sparse_dec``).
+The row store (``u_row``) keeps every table beat of the first phase, with its
+entries past CB cleared, as 32 words of four SECDED codewords of 64 data bits.
+Word i holds the beat of (kb_local, chunk) = (i div T, i mod T), where T is the
+table length in beats. Every table beat is therefore read from memory once per
+load, and no block can move when the table changes in memory during the load.
+A single-bit error in a kept row is corrected where it is read and is not
+counted in CORR_COUNT. A double error makes the decoder load the whole
+k-group again from its first stream, once the runs in flight have ended.
+
+A block takes 4 bank write cycles while the bus delivers it in 3, so the
+decoder writes two blocks at once on its two write ports. A finished block
+goes to a free writer unless the other writer is still writing one of its
+arrays, in which case it waits for that writer's last word. The blocks of one
+array are therefore written in stream order, and only two blocks in a row for
+the same array cost a cycle. A 1x1 block, written to every array, waits until
+both writers are free. A 64-channel k-group at 40% occupancy loads at the
+rate given in section 4.14.1.
 
 A 1x1 load (``cfg_conv1``) reads, for each chunk and kb, the chunk's 64-byte
 dense blocks as one run of 2 beats per block. Every block is written to all
 16 banks and lists with the guest bit clear, its weights sign-extended to 12
 bits, so every list is the same. A 1x1 k-group with more than 64 blocks (C
 above 512) does not fit the lists and ends with ``sd_err``.
+
+A list double error alone does not reload the k-group. The decoder keeps a
+bit per array for every ``bl_array_dbe`` and a flag for any ``wb_array_dbe``
+until the next load. When ``sd_again`` finds list bits set, no bank flag, and
+a 3x3 k-group whose last load ended without error, it rebuilds the list of
+every flagged array (``u_fix``) instead. For each array it reads the kept rows
+in list order and writes one entry per cycle on the first list port, so every
+entry of the array is written once and nothing is read from memory. Each
+entry write also clears the array's read-ahead head in the cluster. A kept
+row with a double error ends the rebuild and the decoder loads the whole
+k-group again. A 1x1 k-group is always loaded again.
 
 A format error is found in the first phase, before any bank or list write.
 The decoder then requests nothing more, takes the beats of the table run in
@@ -1156,6 +1187,25 @@ with activation bursts as before, so in the dense build, where the decoder
 never requests, the arbitration is unchanged. A run is split into bursts of up
 to 16 beats that never cross 4 KB. While ``dma_stop`` is high, and until the
 beats of abandoned runs have been dropped, ``sd_rd_ready`` is low.
+
+4.14.1 Load rate and rebuild time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from the decoder's unit testbench (``make
+test-unit``, ``dv/unit/sparse_dec``, seed oak), with a memory that never
+stalls for the load rate. The bus bound of the load is 1,226 cycles. Most of
+the rest is the first phase, whose table reads depend on each other and are
+not overlapped with the block writes.
+
+=====================================================  =========================
+Figure                                                 Measured
+=====================================================  =========================
+64-channel 3x3 k-group at 40% occupancy (406 blocks,   1,316 cycles, 3.24 cycles
+1,226 beats): load from command to ``sd_done``         per block (29.8 bytes per
+                                                       cycle)
+List rebuild of one to three arrays after a list       36 to 155 cycles from
+double error, eight random 3x3 k-groups (C up to 300)  command to ``sd_done``
+=====================================================  =========================
 
 4.15 Sparse accumulate (sk_seq, sk_spad and sk_cluster)
 -------------------------------------------------------

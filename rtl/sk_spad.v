@@ -34,17 +34,21 @@ module sk_spad #(
     wt_rd_row,
     wt_rd_data,
     wb_wr_en,
+    wb_wr_lane,
     wb_wr_addr,
     wb_wr_data,
     wb_rd_en,
     wb_rd_addr,
     wb_rd_data,
     bl_wr_en,
+    bl_wr_lane,
     bl_wr_addr,
     bl_wr_data,
     bl_rd_en,
     bl_rd_addr,
     bl_rd_data,
+    wb_array_dbe,
+    bl_array_dbe,
     par_wr_en,
     par_wr_half,
     par_wr_addr,
@@ -131,17 +135,21 @@ module sk_spad #(
 
   // Sparse weight banks and block lists
   input wire [SK_NARR-1:0] wb_wr_en;
-  input wire [SK_WB_AW-1:0] wb_wr_addr;
-  input wire [SK_WB_DW-1:0] wb_wr_data;
+  input wire [SK_NARR-1:0] wb_wr_lane;
+  input wire [2*SK_WB_AW-1:0] wb_wr_addr;
+  input wire [2*SK_WB_DW-1:0] wb_wr_data;
   input wire [SK_NARR-1:0] wb_rd_en;
   input wire [SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
   output wire [SK_NARR*SK_WB_CW-1:0] wb_rd_data;
   input wire [SK_NARR-1:0] bl_wr_en;
-  input wire [SK_BL_AW-1:0] bl_wr_addr;
-  input wire [SK_BL_DW-1:0] bl_wr_data;
+  input wire [SK_NARR-1:0] bl_wr_lane;
+  input wire [2*SK_BL_AW-1:0] bl_wr_addr;
+  input wire [2*SK_BL_DW-1:0] bl_wr_data;
   input wire [SK_NARR-1:0] bl_rd_en;
   input wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   output wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
+  output wire [SK_NARR-1:0] wb_array_dbe;
+  output wire [SK_NARR-1:0] bl_array_dbe;
 
   // Parameters
   input wire par_wr_en;
@@ -527,12 +535,14 @@ module sk_spad #(
           .clk        (clk),
           .rst        (rst),
           .wb_wr_en   (wb_wr_en),
+          .wb_wr_lane (wb_wr_lane),
           .wb_wr_addr (wb_wr_addr),
           .wb_wr_data (wb_wr_data),
           .wb_rd_en   (wb_rd_en),
           .wb_rd_addr (wb_rd_addr),
           .wb_rd_data (wb_rd_data),
           .bl_wr_en   (bl_wr_en),
+          .bl_wr_lane (bl_wr_lane),
           .bl_wr_addr (bl_wr_addr),
           .bl_wr_data (bl_wr_data),
           .bl_rd_en   (bl_rd_en),
@@ -560,11 +570,22 @@ module sk_spad #(
       assign bl_sbe      = {SK_NARR{1'b0}};
 
       // Sparse-only ports
-      wire sparse_unused = &{1'b0, svb_rd_en, svb_rd_guest, svb_rd_addr, wb_wr_en, wb_wr_addr,
-                             wb_wr_data, wb_rd_en, wb_rd_addr, bl_wr_en, bl_wr_addr, bl_wr_data,
+      wire sparse_unused = &{1'b0, svb_rd_en, svb_rd_guest, svb_rd_addr, wb_wr_en, wb_wr_lane,
+                             wb_wr_addr, wb_wr_data, wb_rd_en, wb_rd_addr, bl_wr_en, bl_wr_lane,
+                             bl_wr_addr, bl_wr_data,
                              bl_rd_en, bl_rd_addr, sacc_rd_en, sacc_rd_addr, sacc_wr_en, sacc_wr_addr};
     end
   endgenerate
+
+  // Per-array double errors for the decoder's list repair
+  genvar sp_array;
+  generate
+    for (sp_array = 0; sp_array < SK_NARR; sp_array = sp_array + 1) begin : g_array_dbe
+      assign wb_array_dbe[sp_array] = |wb_dec_dbe[sp_array*2+:2];
+    end
+  endgenerate
+
+  assign bl_array_dbe = bl_dec_dbe;
 
   // =========================================================================
   // Parameters

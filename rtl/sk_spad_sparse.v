@@ -5,12 +5,14 @@ module sk_spad_sparse (
     clk,
     rst,
     wb_wr_en,
+    wb_wr_lane,
     wb_wr_addr,
     wb_wr_data,
     wb_rd_en,
     wb_rd_addr,
     wb_rd_data,
     bl_wr_en,
+    bl_wr_lane,
     bl_wr_addr,
     bl_wr_data,
     bl_rd_en,
@@ -33,16 +35,18 @@ module sk_spad_sparse (
 
   // Weight banks
   input wire [SK_NARR-1:0] wb_wr_en;
-  input wire [SK_WB_AW-1:0] wb_wr_addr;
-  input wire [SK_WB_DW-1:0] wb_wr_data;
+  input wire [SK_NARR-1:0] wb_wr_lane;
+  input wire [2*SK_WB_AW-1:0] wb_wr_addr;
+  input wire [2*SK_WB_DW-1:0] wb_wr_data;
   input wire [SK_NARR-1:0] wb_rd_en;
   input wire [SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
   output wire [SK_NARR*SK_WB_CW-1:0] wb_rd_data;
 
   // Block lists
   input wire [SK_NARR-1:0] bl_wr_en;
-  input wire [SK_BL_AW-1:0] bl_wr_addr;
-  input wire [SK_BL_DW-1:0] bl_wr_data;
+  input wire [SK_NARR-1:0] bl_wr_lane;
+  input wire [2*SK_BL_AW-1:0] bl_wr_addr;
+  input wire [2*SK_BL_DW-1:0] bl_wr_data;
   input wire [SK_NARR-1:0] bl_rd_en;
   input wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   output wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
@@ -71,8 +75,14 @@ module sk_spad_sparse (
       // Weight bank
       // =====================================================================
       wire [SK_WB_CW-1:0] wb_code;
-      wire                wb_half_unused;
-      wire                wb_dbe_unused;
+      wire wb_half_unused;
+      wire wb_dbe_unused;
+
+      // Each bank takes its write from one of the decoder's two writers
+      wire [SK_WB_AW-1:0] wb_addr = wb_wr_lane[b] ? wb_wr_addr[SK_WB_AW+:SK_WB_AW] :
+          wb_wr_addr[0+:SK_WB_AW];
+      wire [SK_WB_DW-1:0] wb_data = wb_wr_lane[b] ? wb_wr_data[SK_WB_DW+:SK_WB_DW] :
+          wb_wr_data[0+:SK_WB_DW];
 
       sk_spad_bank #(
           .LANES   (2),
@@ -89,8 +99,8 @@ module sk_spad_sparse (
           .rst    (rst),
           .wr_en  (wb_wr_en[b]),
           .wr_half(1'b0),
-          .wr_addr(wb_wr_addr),
-          .wr_data(wb_wr_data),
+          .wr_addr(wb_addr),
+          .wr_data(wb_data),
           .rd_en  (wb_rd_en[b]),
           .rd_addr(wb_rd_addr[b*SK_WB_AW+:SK_WB_AW]),
           .rd_code(wb_code)
@@ -127,8 +137,12 @@ module sk_spad_sparse (
       // Block list
       // =====================================================================
       wire [SK_BL_CW-1:0] bl_code;
-      wire                bl_half_unused;
-      wire                bl_dbe_unused;
+      wire bl_half_unused;
+      wire bl_dbe_unused;
+      wire [SK_BL_AW-1:0] bl_addr = bl_wr_lane[b] ? bl_wr_addr[SK_BL_AW+:SK_BL_AW] :
+          bl_wr_addr[0+:SK_BL_AW];
+      wire [SK_BL_DW-1:0] bl_data = bl_wr_lane[b] ? bl_wr_data[SK_BL_DW+:SK_BL_DW] :
+          bl_wr_data[0+:SK_BL_DW];
 
       sk_spad_bank #(
           .LANES   (1),
@@ -145,8 +159,8 @@ module sk_spad_sparse (
           .rst    (rst),
           .wr_en  (bl_wr_en[b]),
           .wr_half(1'b0),
-          .wr_addr(bl_wr_addr),
-          .wr_data(bl_wr_data),
+          .wr_addr(bl_addr),
+          .wr_data(bl_data),
           .rd_en  (bl_rd_en[b]),
           .rd_addr(bl_rd_addr[b*SK_BL_AW+:SK_BL_AW]),
           .rd_code(bl_code)

@@ -46,5 +46,7 @@ rtl/sk_xform_in.v
 rtl/sk_xform_wt.v
 rtl/sk_sparse_dec.v
 rtl/sk_sparse_dec_blk.v
+rtl/sk_sparse_dec_row.v
+rtl/sk_sparse_dec_fix.v
 rtl/sk_sparse_dec_tab.v
 rtl/sk_top.v

@@ -26,11 +26,15 @@ module sk_sparse_dec (
     sd_beat_ready,
     sd_beat_data,
     wb_wr_en,
+    wb_wr_lane,
     wb_wr_addr,
     wb_wr_data,
     bl_wr_en,
+    bl_wr_lane,
     bl_wr_addr,
     bl_wr_data,
+    wb_array_dbe,
+    bl_array_dbe,
     sd_len,
     cnt_rd_en,
     cnt_rd_kb,
@@ -45,10 +49,11 @@ module sk_sparse_dec (
   localparam integer BADDR_W = SK_ADDR_W - 5;  // beat address
   localparam integer SPAN_W = BADDR_W + 1;  // beat address with the carry past 2^40
   localparam integer RUNB_W = 16;  // beats of one run
-  localparam integer RQ_W = 2 + 3 + SK_CHUNK_W + RUNB_W;
+  localparam integer RF_AW = 5;
+  localparam integer RQ_W = 2 + 3 + SK_CHUNK_W + RF_AW + RUNB_W;
   localparam integer RQ_DEPTH = 16;
   localparam integer BQ_DEPTH = 4;
-  localparam integer RF_AW = 5;
+  localparam integer ENTRIES = 8;  // table entries per beat
   localparam integer PROD_W = 2 * SK_CB_W + 1;  // 1x1 k-group blocks, nkb x CB
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -58,8 +63,10 @@ module sk_sparse_dec (
   localparam [2:0] S_LOAD = 3'd4;
   localparam [2:0] S_LOAD1 = 3'd5;
   localparam [2:0] S_END = 3'd6;
+  localparam [2:0] S_FIX = 3'd7;
 
-  // Run kinds: phase 1 table, phase 2 table beat, 3x3 blocks, 1x1 blocks
+  // Run kinds: table beats from memory, a kept table row, 3x3 blocks, 1x1
+  // blocks
   localparam [1:0] RK_TAB = 2'd0;
   localparam [1:0] RK_ROW = 2'd1;
   localparam [1:0] RK_BLK = 2'd2;
@@ -94,11 +101,15 @@ module sk_sparse_dec (
   output wire sd_beat_ready;
   input wire [SK_AXI_DW-1:0] sd_beat_data;
   output wire [SK_NARR-1:0] wb_wr_en;
-  output wire [SK_WB_AW-1:0] wb_wr_addr;
-  output wire [SK_WB_DW-1:0] wb_wr_data;
+  output wire [SK_NARR-1:0] wb_wr_lane;
+  output wire [2*SK_WB_AW-1:0] wb_wr_addr;
+  output wire [2*SK_WB_DW-1:0] wb_wr_data;
   output wire [SK_NARR-1:0] bl_wr_en;
-  output wire [SK_BL_AW-1:0] bl_wr_addr;
-  output wire [SK_BL_DW-1:0] bl_wr_data;
+  output wire [SK_NARR-1:0] bl_wr_lane;
+  output wire [2*SK_BL_AW-1:0] bl_wr_addr;
+  output wire [2*SK_BL_DW-1:0] bl_wr_data;
+  input wire [SK_NARR-1:0] wb_array_dbe;
+  input wire [SK_NARR-1:0] bl_array_dbe;
   output wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
   input wire cnt_rd_en;
   input wire [2:0] cnt_rd_kb;
@@ -121,6 +132,8 @@ module sk_sparse_dec (
   reg ready_reg;
   reg done_reg;
   reg err_reg;
+  reg redo_reg;
+  reg loaded_reg;
   reg conv1_reg;
   reg [SK_NKB_W-1:0] nkb_reg;
   reg [SPAN_W-1:0] group_start_reg;
@@ -129,20 +142,37 @@ module sk_sparse_dec (
   reg [2:0] kb_reg;
   reg [RF_AW-1:0] chunk_reg;
   reg [RF_AW-1:0] rf_idx_reg;
+  reg [RF_AW-1:0] tab_idx_reg;
   reg blocks_next_reg;
+  reg [SK_NARR-1:0] bad_list_reg;
+  reg bad_bank_reg;
 
   wire bq_empty;
   wire tab_idle;
   wire blk_idle;
   wire blk_ready;
+  wire row_idle;
+  wire fix_busy;
+  wire fix_done;
+  wire fix_fail;
+  wire row_redo;
 
   wire accept = sd_valid && ready_reg;
   wire [2:0] last_kb = nkb_reg[2:0] - 3'd1;
   wire kb_end = kb_reg == last_kb;
   wire chunk_end = chunk_reg == last_chunk;
 
+  // A reload after list double errors alone, on a 3x3 k-group that loaded
+  // whole, rebuilds those lists from the kept table rows and reads nothing
+  wire repair = sd_again && loaded_reg && !bad_bank_reg && bad_list_reg != {SK_NARR{1'b0}};
+
+  wire drained;
+  wire restart = state_reg == S_END && drained && redo_reg;
+  wire start = (accept && !repair) || restart;
+
   wire [SPAN_W-1:0] wt_beat = {1'b0, cfg_wt_addr[SK_ADDR_W-1:5]};
-  wire [SPAN_W-1:0] load_start = sd_again ? group_start_reg : (sd_first ? wt_beat : group_end_reg);
+  wire [SPAN_W-1:0] load_start = (restart || sd_again) ? group_start_reg :
+      (sd_first ? wt_beat : group_end_reg);
 
   // 1x1 k-group size, checked against the list depth
   wire [  PROD_W-1:0] conv1_blocks = {{(PROD_W - SK_CB_W) {1'b0}}, cfg_cb} * {{(PROD_W - SK_NKB_W) {1'b0}}, nkb_reg};
@@ -164,12 +194,16 @@ module sk_sparse_dec (
   reg [BADDR_W-1:0] want_addr;
   reg [RUNB_W-1:0] want_beats;
   reg [1:0] want_kind;
-  wire issue = want_req && (!req_valid_reg || sd_rd_ready) && rq_count != RQ_DEPTH[4:0];
+
+  // A kept table row enters the queue in stream order but reads no memory
+  wire want_memory = want_kind != RK_ROW;
+  wire issue = want_req && rq_count != RQ_DEPTH[4:0] &&
+      (!want_memory || !req_valid_reg || sd_rd_ready);
 
   always @(posedge clk) begin
     if (rst || flush) begin
       req_valid_reg <= 1'b0;
-    end else if (issue) begin
+    end else if (issue && want_memory) begin
       req_valid_reg <= 1'b1;
     end else if (sd_rd_ready) begin
       req_valid_reg <= 1'b0;
@@ -177,7 +211,7 @@ module sk_sparse_dec (
   end
 
   always @(posedge clk) begin
-    if (issue) begin
+    if (issue && want_memory) begin
       req_addr_reg  <= want_addr;
       req_beats_reg <= want_beats;
     end
@@ -194,21 +228,19 @@ module sk_sparse_dec (
       .rst      (rst),
       .flush    (flush),
       .push     (issue),
-      .push_data({want_kind, kb_reg, chunk_reg, want_beats}),
+      .push_data({want_kind, kb_reg, chunk_reg, rf_idx_reg, want_beats}),
       .pop      (rq_pop),
       .peek_data(rq_head),
       .count    (rq_count)
   );
 
   // =========================================================================
-  // Stream pointers per kb: next table beat and next block beat
+  // Block stream pointer per kb
   // =========================================================================
-  reg [SK_NKB_MAX*BADDR_W-1:0] table_ptr_reg;
   reg [SK_NKB_MAX*BADDR_W-1:0] block_ptr_reg;
   reg [BADDR_W-1:0] conv1_ptr_reg;
   reg [BADDR_W-1:0] conv1_chunk_reg;
 
-  wire [BADDR_W-1:0] table_ptr = table_ptr_reg[kb_reg*BADDR_W+:BADDR_W];
   wire [BADDR_W-1:0] block_ptr = block_ptr_reg[kb_reg*BADDR_W+:BADDR_W];
 
   // =========================================================================
@@ -256,11 +288,14 @@ module sk_sparse_dec (
   wire [5:0] conv1_chunk_cbs = (misaligned && chunk_reg == cb_high[RF_AW-1:0]) ?
       {3'd0, cfg_cb[2:0]} : 6'd8;
 
+  // A (chunk, kb) without blocks needs neither its row nor a run
+  wire no_blocks = chunk_blocks == 8'd0;
+
   always @(*) begin
     want_req   = 1'b0;
-    want_addr  = table_ptr;
-    want_beats = 16'd1;
-    want_kind  = RK_ROW;
+    want_addr  = block_ptr;
+    want_beats = block_beats;
+    want_kind  = RK_BLK;
     case (state_reg)
       S_TAB: begin
         want_req   = !past_top_table;
@@ -269,11 +304,10 @@ module sk_sparse_dec (
         want_kind  = RK_TAB;
       end
       S_LOAD: begin
-        want_req = 1'b1;
-        if (blocks_next_reg) begin
-          want_addr  = block_ptr;
-          want_beats = block_beats;
-          want_kind  = RK_BLK;
+        want_req = !no_blocks;
+        if (!blocks_next_reg) begin
+          want_beats = 16'd0;
+          want_kind  = RK_ROW;
         end
       end
       S_LOAD1: begin
@@ -287,9 +321,11 @@ module sk_sparse_dec (
   end
 
   // Advance to the next (chunk, kb), kb innermost
-  wire step = (state_reg == S_LOAD && issue && (blocks_next_reg || chunk_blocks == 8'd0)) ||
+  wire step = (state_reg == S_LOAD && ((issue && blocks_next_reg) || no_blocks)) ||
       (state_reg == S_LOAD1 && issue);
   wire last_step = step && kb_end && chunk_end;
+
+  assign drained = !req_valid_reg && rq_empty && bq_empty && tab_idle && blk_idle && row_idle;
 
   integer k;
 
@@ -299,15 +335,19 @@ module sk_sparse_dec (
       ready_reg <= 1'b0;
       done_reg  <= 1'b0;
       err_reg   <= 1'b0;
+      redo_reg  <= 1'b0;
     end else begin
       ready_reg <= state_reg == S_IDLE && !accept;
       done_reg  <= 1'b0;
+      if (start) begin
+        err_reg  <= 1'b0;
+        redo_reg <= 1'b0;
+      end else if (row_redo || (fix_done && fix_fail)) begin
+        redo_reg <= 1'b1;
+      end
       case (state_reg)
         S_IDLE: begin
-          if (accept) begin
-            err_reg   <= 1'b0;
-            state_reg <= cfg_conv1 ? S_MUL : S_TAB;
-          end
+          if (accept) state_reg <= repair ? S_FIX : (cfg_conv1 ? S_MUL : S_TAB);
         end
         S_MUL: begin
           if (!mul_busy) begin
@@ -340,8 +380,20 @@ module sk_sparse_dec (
         S_LOAD, S_LOAD1: begin
           if (last_step) state_reg <= S_END;
         end
+        S_FIX: begin
+          if (fix_done) begin
+            if (fix_fail) begin
+              state_reg <= S_END;
+            end else begin
+              done_reg  <= 1'b1;
+              state_reg <= S_IDLE;
+            end
+          end
+        end
         S_END: begin
-          if (!req_valid_reg && rq_empty && bq_empty && tab_idle && blk_idle) begin
+          if (restart) begin
+            state_reg <= S_TAB;
+          end else if (drained) begin
             done_reg  <= 1'b1;
             state_reg <= S_IDLE;
           end
@@ -353,9 +405,11 @@ module sk_sparse_dec (
 
   // Loop indices
   always @(posedge clk) begin
-    if (accept) begin
-      conv1_reg       <= cfg_conv1;
-      nkb_reg         <= sd_nkb;
+    if (start) begin
+      if (accept) begin
+        conv1_reg <= cfg_conv1;
+        nkb_reg   <= sd_nkb;
+      end
       stream_reg      <= load_start;
       group_start_reg <= load_start;
       kb_reg          <= 3'd0;
@@ -366,7 +420,7 @@ module sk_sparse_dec (
       stream_reg <= stream_end;
       kb_reg     <= kb_end ? 3'd0 : kb_reg + 3'd1;
       if (kb_end) group_end_reg <= stream_end;
-    end else if (state_reg == S_LOAD && issue && !blocks_next_reg && chunk_blocks != 8'd0) begin
+    end else if (state_reg == S_LOAD && issue && !blocks_next_reg) begin
       blocks_next_reg <= 1'b1;
     end else if (step) begin
       blocks_next_reg <= 1'b0;
@@ -386,12 +440,10 @@ module sk_sparse_dec (
     for (k = 0; k < SK_NKB_MAX; k = k + 1) begin
       if (kb_reg == k[2:0]) begin
         if (state_reg == S_TWAIT && tab_done) begin
-          table_ptr_reg[k*BADDR_W+:BADDR_W] <= stream_reg[BADDR_W-1:0];
           block_ptr_reg[k*BADDR_W+:BADDR_W] <= stream_reg[BADDR_W-1:0] +
               {{(BADDR_W - 6) {1'b0}}, cb_high};
-        end else if (state_reg == S_LOAD && issue) begin
-          if (blocks_next_reg) block_ptr_reg[k*BADDR_W+:BADDR_W] <= block_ptr + block_step;
-          else table_ptr_reg[k*BADDR_W+:BADDR_W] <= table_ptr + {{(BADDR_W - 1) {1'b0}}, 1'b1};
+        end else if (state_reg == S_LOAD && issue && blocks_next_reg) begin
+          block_ptr_reg[k*BADDR_W+:BADDR_W] <= block_ptr + block_step;
         end
       end
     end
@@ -408,6 +460,30 @@ module sk_sparse_dec (
       end else begin
         conv1_ptr_reg <= conv1_ptr_reg + cb_beats;
       end
+    end
+  end
+
+  // =========================================================================
+  // Repair records
+  // =========================================================================
+  // A list or bank double error seen by the walkers is kept until the next
+  // load. The lists can be rebuilt only while the k-group they hold loaded
+  // whole and no bank word is bad.
+  always @(posedge clk) begin
+    if (rst || flush || start) begin
+      bad_list_reg <= {SK_NARR{1'b0}};
+      bad_bank_reg <= 1'b0;
+    end else begin
+      bad_list_reg <= (fix_done && !fix_fail ? {SK_NARR{1'b0}} : bad_list_reg) | bl_array_dbe;
+      bad_bank_reg <= bad_bank_reg | (wb_array_dbe != {SK_NARR{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush || start) begin
+      loaded_reg <= 1'b0;
+    end else if (state_reg == S_END && drained && !redo_reg && !err_reg && !conv1_reg) begin
+      loaded_reg <= 1'b1;
     end
   end
 
@@ -440,14 +516,15 @@ module sk_sparse_dec (
 
   wire [1:0] head_kind = rq_head[RQ_W-1-:2];
   wire [2:0] head_kb = rq_head[RQ_W-3-:3];
-  wire [SK_CHUNK_W-1:0] head_chunk = rq_head[RUNB_W+:SK_CHUNK_W];
+  wire [SK_CHUNK_W-1:0] head_chunk = rq_head[RF_AW+RUNB_W+:SK_CHUNK_W];
+  wire [RF_AW-1:0] head_rf = rq_head[RUNB_W+:RF_AW];
   wire [RUNB_W-1:0] head_beats = rq_head[RUNB_W-1:0];
   wire head_last = run_beat_reg == head_beats - 1'b1;
+  wire head_row = !rq_empty && head_kind == RK_ROW;
 
   // After a format error nothing is decoded; beats still arriving are dropped
-  wire route_ready = err_reg || head_kind == RK_TAB || head_kind == RK_ROW || blk_ready;
-  assign bq_pop = !bq_empty && !rq_empty && route_ready;
-  assign rq_pop = bq_pop && head_last;
+  wire route_ready = err_reg || head_kind == RK_TAB || blk_ready;
+  assign bq_pop = !bq_empty && !rq_empty && head_kind != RK_ROW && route_ready;
 
   always @(posedge clk) begin
     if (rst || flush) run_beat_reg <= {RUNB_W{1'b0}};
@@ -457,11 +534,61 @@ module sk_sparse_dec (
   assign tab_beat_valid = bq_pop && !err_reg && head_kind == RK_TAB;
   wire blk_beat_valid = bq_pop && !err_reg && head_kind != RK_TAB;
 
+  // =========================================================================
+  // Kept table rows
+  // =========================================================================
+  // Every table beat is read from memory once per load and kept. The block
+  // runs take their rows from here, so a table that changes in memory
+  // during the load cannot move a block.
+  reg row_pend_reg;
+
+  wire row_out_valid;
+  wire [ENTRIES*SK_NARR-1:0] row_occ;
+  wire [ENTRIES*SK_NARR-1:0] row_guest;
+  wire row_dbe;
+  wire fix_rd_en;
+  wire [RF_AW-1:0] fix_rd_index;
+
+  wire row_read = head_row && !err_reg && !row_pend_reg;
+  wire row_back = row_pend_reg && row_out_valid;
+  wire row_pop = head_row && ((err_reg && !row_pend_reg) || row_back);
+  assign row_redo = row_back && row_dbe;
+
+  assign rq_pop   = (bq_pop && head_last) || row_pop;
+  assign row_idle = !row_pend_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) row_pend_reg <= 1'b0;
+    else if (row_read) row_pend_reg <= 1'b1;
+    else if (row_out_valid) row_pend_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (start) tab_idx_reg <= {RF_AW{1'b0}};
+    else if (tab_beat_valid) tab_idx_reg <= tab_idx_reg + 1'b1;
+  end
+
+  sk_sparse_dec_row u_row (
+      .clk      (clk),
+      .rst      (rst),
+      .cfg_cb   (cfg_cb),
+      .wr_valid (tab_beat_valid),
+      .wr_index (tab_idx_reg),
+      .wr_chunk (run_beat_reg[SK_CHUNK_W-1:0]),
+      .wr_data  (bq_head),
+      .rd_en    (row_read || fix_rd_en),
+      .rd_index (fix_busy ? fix_rd_index : head_rf),
+      .out_valid(row_out_valid),
+      .out_occ  (row_occ),
+      .out_guest(row_guest),
+      .out_dbe  (row_dbe)
+  );
+
   sk_sparse_dec_tab u_tab (
       .clk         (clk),
       .rst         (rst),
       .flush       (flush),
-      .clear       (accept),
+      .clear       (start),
       .conv1       (conv1_reg),
       .len_load    (state_reg == S_MUL && !mul_busy),
       .len_value   (conv1_blocks[SK_BLKCNT_W-1:0]),
@@ -486,12 +613,20 @@ module sk_sparse_dec (
       .sd_len      (sd_len)
   );
 
+  wire [SK_NARR-1:0] blk_bl_en;
+  wire [SK_NARR-1:0] blk_bl_lane;
+  wire [2*SK_BL_AW-1:0] blk_bl_addr;
+  wire [2*SK_BL_DW-1:0] blk_bl_data;
+
   sk_sparse_dec_blk u_blk (
       .clk       (clk),
       .rst       (rst),
       .flush     (flush),
-      .clear     (accept),
-      .cfg_cb    (cfg_cb),
+      .clear     (start),
+      .cb_low    (cfg_cb[2:0]),
+      .row_valid (row_back && !err_reg),
+      .row_occ   (row_occ),
+      .row_guest (row_guest),
       .beat_valid(blk_beat_valid),
       .beat_kind (head_kind),
       .beat_kb   (head_kb),
@@ -502,12 +637,49 @@ module sk_sparse_dec (
       .beat_ready(blk_ready),
       .idle      (blk_idle),
       .wb_wr_en  (wb_wr_en),
+      .wb_wr_lane(wb_wr_lane),
       .wb_wr_addr(wb_wr_addr),
       .wb_wr_data(wb_wr_data),
-      .bl_wr_en  (bl_wr_en),
-      .bl_wr_addr(bl_wr_addr),
-      .bl_wr_data(bl_wr_data)
+      .bl_wr_en  (blk_bl_en),
+      .bl_wr_lane(blk_bl_lane),
+      .bl_wr_addr(blk_bl_addr),
+      .bl_wr_data(blk_bl_data)
   );
+
+  // =========================================================================
+  // List repair
+  // =========================================================================
+  wire [ SK_NARR-1:0] fix_bl_en;
+  wire [SK_BL_AW-1:0] fix_bl_addr;
+  wire [SK_BL_DW-1:0] fix_bl_data;
+
+  sk_sparse_dec_fix u_fix (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (flush),
+      .start     (accept && repair),
+      .arrays    (bad_list_reg),
+      .last_kb   (last_kb),
+      .last_chunk(last_chunk),
+      .rd_en     (fix_rd_en),
+      .rd_index  (fix_rd_index),
+      .row_valid (row_out_valid),
+      .row_occ   (row_occ),
+      .row_guest (row_guest),
+      .row_dbe   (row_dbe),
+      .bl_wr_en  (fix_bl_en),
+      .bl_wr_addr(fix_bl_addr),
+      .bl_wr_data(fix_bl_data),
+      .busy      (fix_busy),
+      .done      (fix_done),
+      .fail      (fix_fail)
+  );
+
+  // The repair writes on the first list port, which no load uses meanwhile
+  assign bl_wr_en      = blk_bl_en | fix_bl_en;
+  assign bl_wr_lane    = fix_busy ? {SK_NARR{1'b0}} : blk_bl_lane;
+  assign bl_wr_addr    = fix_busy ? {blk_bl_addr[SK_BL_AW+:SK_BL_AW], fix_bl_addr} : blk_bl_addr;
+  assign bl_wr_data    = fix_busy ? {blk_bl_data[SK_BL_DW+:SK_BL_DW], fix_bl_data} : blk_bl_data;
 
   // =========================================================================
   // Outputs

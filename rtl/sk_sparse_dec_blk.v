@@ -6,7 +6,10 @@ module sk_sparse_dec_blk (
     rst,
     flush,
     clear,
-    cfg_cb,
+    cb_low,
+    row_valid,
+    row_occ,
+    row_guest,
     beat_valid,
     beat_kind,
     beat_kb,
@@ -17,9 +20,11 @@ module sk_sparse_dec_blk (
     beat_ready,
     idle,
     wb_wr_en,
+    wb_wr_lane,
     wb_wr_addr,
     wb_wr_data,
     bl_wr_en,
+    bl_wr_lane,
     bl_wr_addr,
     bl_wr_data
 );
@@ -28,7 +33,6 @@ module sk_sparse_dec_blk (
   `include "sk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] RK_ROW = 2'd1;
   localparam [1:0] RK_BLK = 2'd2;
   localparam [1:0] RK_BLK1 = 2'd3;
 
@@ -36,12 +40,16 @@ module sk_sparse_dec_blk (
   localparam integer MASK_W = ENTRIES * SK_NARR;  // 128
   localparam integer BLOCK_W = SK_NROW * SK_WB_ROW_DW;  // 768
   localparam integer QUAD_W = 4 * SK_WB_ROW_DW;  // four 12-bit rows
+  localparam integer LANES = 2;
 
   input wire clk;
   input wire rst;
   input wire flush;
   input wire clear;
-  input wire [SK_CB_W-1:0] cfg_cb;
+  input wire [2:0] cb_low;
+  input wire row_valid;
+  input wire [MASK_W-1:0] row_occ;
+  input wire [MASK_W-1:0] row_guest;
   input wire beat_valid;
   input wire [1:0] beat_kind;
   input wire [2:0] beat_kb;
@@ -52,11 +60,13 @@ module sk_sparse_dec_blk (
   output wire beat_ready;
   output wire idle;
   output wire [SK_NARR-1:0] wb_wr_en;
-  output wire [SK_WB_AW-1:0] wb_wr_addr;
-  output wire [SK_WB_DW-1:0] wb_wr_data;
+  output wire [SK_NARR-1:0] wb_wr_lane;
+  output wire [LANES*SK_WB_AW-1:0] wb_wr_addr;
+  output wire [LANES*SK_WB_DW-1:0] wb_wr_data;
   output wire [SK_NARR-1:0] bl_wr_en;
-  output wire [SK_BL_AW-1:0] bl_wr_addr;
-  output wire [SK_BL_DW-1:0] bl_wr_data;
+  output wire [SK_NARR-1:0] bl_wr_lane;
+  output wire [LANES*SK_BL_AW-1:0] bl_wr_addr;
+  output wire [LANES*SK_BL_DW-1:0] bl_wr_data;
 
   function automatic [3:0] first_set16(input [15:0] bits);
     integer i;
@@ -74,7 +84,6 @@ module sk_sparse_dec_blk (
     end
   endfunction
 
-  wire take_row = beat_valid && beat_kind == RK_ROW;
   wire take_blk = beat_valid && beat_kind == RK_BLK;
   wire take_blk1 = beat_valid && beat_kind == RK_BLK1;
 
@@ -104,28 +113,27 @@ module sk_sparse_dec_blk (
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_row
-      wire [SK_CB_W-1:0] entry_cb = {1'b0, beat_chunk, e[2:0]};
-      wire valid = entry_cb < cfg_cb;
       always @(posedge clk) begin
         if (rst || flush || clear) begin
           occ_reg[e*SK_NARR+:SK_NARR] <= {SK_NARR{1'b0}};
-        end else if (take_row) begin
-          occ_reg[e*SK_NARR+:SK_NARR] <= valid ? beat_data[32*e+:SK_NARR] : {SK_NARR{1'b0}};
+        end else if (row_valid) begin
+          occ_reg[e*SK_NARR+:SK_NARR] <= row_occ[e*SK_NARR+:SK_NARR];
         end else if (word_valid && word_count_reg == 2'd0 && next_entry == e[2:0]) begin
           occ_reg[e*SK_NARR+:SK_NARR] <= occ_reg[e*SK_NARR+:SK_NARR] & ~pos_bit;
         end
       end
-      always @(posedge clk) begin
-        if (take_row) guest_reg[e*SK_NARR+:SK_NARR] <= beat_data[32*e+16+:SK_NARR];
-      end
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (row_valid) guest_reg <= row_guest;
+  end
 
   // =========================================================================
   // Realignment by 4 x CB mod 32 bytes
   // =========================================================================
   reg [SK_AXI_DW-1:0] prev_reg;
-  wire [2:0] shift = cfg_cb[2:0];
+  wire [2:0] shift = cb_low;
   wire [2*SK_AXI_DW-1:0] pair = {beat_data, prev_reg};
   wire [SK_AXI_DW-1:0] aligned = (shift == 3'd0) ? beat_data : pair[{1'b0, shift, 5'd0}+:SK_AXI_DW];
 
@@ -157,7 +165,9 @@ module sk_sparse_dec_blk (
   reg [7:0] asm_cb_reg;
 
   wire block_end = (word_valid && word_count_reg == 2'd2) || (take_blk1 && word_count_reg == 2'd1);
-  wire load_writer;
+  wire load_a;
+  wire load_b;
+  wire load_writer = load_a || load_b;
 
   always @(posedge clk) begin
     if (rst || flush || clear) begin
@@ -191,43 +201,66 @@ module sk_sparse_dec_blk (
   end
 
   // =========================================================================
-  // Bank writer: four words per block, the list entry with the first
+  // Two bank writers, four words per block, the list entry with the first
   // =========================================================================
-  reg                        wr_busy_reg;
-  reg [                 1:0] wr_word_reg;
-  reg [         BLOCK_W-1:0] wr_data_reg;
-  reg [         SK_NARR-1:0] wr_mask_reg;
-  reg [        SK_BL_AW-1:0] wr_index_reg;
-  reg [        SK_BL_DW-1:0] wr_entry_reg;
-  reg [SK_NARR*SK_BL_AW-1:0] fill_reg;
+  // A block takes 4 write cycles against 3 bus beats, so two blocks are
+  // written at once. A block waits while the other writer still holds one
+  // of its arrays, which keeps every list in stream order.
+  reg  [           LANES-1:0] wr_busy_reg;
+  reg  [         2*LANES-1:0] wr_word_reg;
+  reg  [   LANES*BLOCK_W-1:0] wr_data_reg;
+  reg  [   LANES*SK_NARR-1:0] wr_mask_reg;
+  reg  [  LANES*SK_BL_AW-1:0] wr_index_reg;
+  reg  [  LANES*SK_BL_DW-1:0] wr_entry_reg;
+  reg  [SK_NARR*SK_BL_AW-1:0] fill_reg;
 
-  assign load_writer = asm_full_reg && (!wr_busy_reg || wr_word_reg == 2'd3);
+  wire [           LANES-1:0] wr_free;
+  wire [           LANES-1:0] wr_held;
 
-  wire [SK_BL_AW-1:0] fill_array = fill_reg[asm_array_reg*SK_BL_AW+:SK_BL_AW];
-  wire [ SK_NARR-1:0] array_bit = {{(SK_NARR - 1) {1'b0}}, 1'b1} << asm_array_reg;
-  wire [ SK_NARR-1:0] load_mask = asm_all_reg ? {SK_NARR{1'b1}} : array_bit;
+  wire [        SK_BL_AW-1:0] fill_array = fill_reg[asm_array_reg*SK_BL_AW+:SK_BL_AW];
+  wire [         SK_NARR-1:0] array_bit = {{(SK_NARR - 1) {1'b0}}, 1'b1} << asm_array_reg;
+  wire [         SK_NARR-1:0] load_mask = asm_all_reg ? {SK_NARR{1'b1}} : array_bit;
 
-  always @(posedge clk) begin
-    if (rst || flush) begin
-      wr_busy_reg <= 1'b0;
-      wr_word_reg <= 2'd0;
-    end else if (load_writer) begin
-      wr_busy_reg <= 1'b1;
-      wr_word_reg <= 2'd0;
-    end else if (wr_busy_reg) begin
-      wr_busy_reg <= wr_word_reg != 2'd3;
-      wr_word_reg <= wr_word_reg + 2'd1;
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_free
+      wire last_word = wr_word_reg[2*l+:2] == 2'd3;
+      assign wr_free[l] = !wr_busy_reg[l] || last_word;
+      assign wr_held[l] = wr_busy_reg[l] && !last_word &&
+          (wr_mask_reg[l*SK_NARR+:SK_NARR] & load_mask) != {SK_NARR{1'b0}};
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (load_writer) begin
-      wr_data_reg  <= asm_data_reg;
-      wr_mask_reg  <= load_mask;
-      wr_index_reg <= fill_array;
-      wr_entry_reg <= {asm_guest_reg, asm_kb_reg, asm_cb_reg};
+  assign load_a = asm_full_reg && wr_free[0] && !wr_held[1];
+  assign load_b = asm_full_reg && !load_a && wr_free[1] && !wr_held[0];
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_writer
+      wire load = (l == 0) ? load_a : load_b;
+
+      always @(posedge clk) begin
+        if (rst || flush) begin
+          wr_busy_reg[l]      <= 1'b0;
+          wr_word_reg[2*l+:2] <= 2'd0;
+        end else if (load) begin
+          wr_busy_reg[l]      <= 1'b1;
+          wr_word_reg[2*l+:2] <= 2'd0;
+        end else if (wr_busy_reg[l]) begin
+          wr_busy_reg[l]      <= wr_word_reg[2*l+:2] != 2'd3;
+          wr_word_reg[2*l+:2] <= wr_word_reg[2*l+:2] + 2'd1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load) begin
+          wr_data_reg[l*BLOCK_W+:BLOCK_W]    <= asm_data_reg;
+          wr_mask_reg[l*SK_NARR+:SK_NARR]    <= load_mask;
+          wr_index_reg[l*SK_BL_AW+:SK_BL_AW] <= fill_array;
+          wr_entry_reg[l*SK_BL_DW+:SK_BL_DW] <= {asm_guest_reg, asm_kb_reg, asm_cb_reg};
+        end
+      end
     end
-  end
+  endgenerate
 
   // Next free list entry per array. The table counts have already kept
   // every array within 64 entries, so the index cannot wrap.
@@ -244,46 +277,64 @@ module sk_sparse_dec_blk (
   endgenerate
 
   // =========================================================================
-  // Outputs
+  // Outputs, one registered port per writer
   // =========================================================================
-  reg  [ SK_NARR-1:0] wb_en_reg;
-  reg  [SK_WB_AW-1:0] wb_addr_reg;
-  reg  [SK_WB_DW-1:0] wb_data_reg;
-  reg  [ SK_NARR-1:0] bl_en_reg;
-  reg  [SK_BL_AW-1:0] bl_addr_reg;
-  reg  [SK_BL_DW-1:0] bl_data_reg;
+  reg [SK_NARR-1:0] wb_en_reg;
+  reg [SK_NARR-1:0] wb_lane_reg;
+  reg [LANES*SK_WB_AW-1:0] wb_addr_reg;
+  reg [LANES*SK_WB_DW-1:0] wb_data_reg;
+  reg [SK_NARR-1:0] bl_en_reg;
+  reg [LANES*SK_BL_AW-1:0] bl_addr_reg;
+  reg [LANES*SK_BL_DW-1:0] bl_data_reg;
 
-  wire [         2:0] row_low = {1'b0, wr_word_reg};
-  wire [         2:0] row_high = {1'b1, wr_word_reg};
+  wire [SK_NARR-1:0] mask_a = wr_busy_reg[0] ? wr_mask_reg[0+:SK_NARR] : {SK_NARR{1'b0}};
+  wire [SK_NARR-1:0] mask_b = wr_busy_reg[1] ? wr_mask_reg[SK_NARR+:SK_NARR] : {SK_NARR{1'b0}};
+  wire first_a = wr_word_reg[1:0] == 2'd0;
+  wire first_b = wr_word_reg[3:2] == 2'd0;
 
   always @(posedge clk) begin
     if (rst || flush) begin
       wb_en_reg <= {SK_NARR{1'b0}};
       bl_en_reg <= {SK_NARR{1'b0}};
     end else begin
-      wb_en_reg <= wr_busy_reg ? wr_mask_reg : {SK_NARR{1'b0}};
-      bl_en_reg <= (wr_busy_reg && wr_word_reg == 2'd0) ? wr_mask_reg : {SK_NARR{1'b0}};
+      wb_en_reg <= mask_a | mask_b;
+      bl_en_reg <= (first_a ? mask_a : {SK_NARR{1'b0}}) | (first_b ? mask_b : {SK_NARR{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (wr_busy_reg) begin
-      wb_addr_reg <= {wr_index_reg, wr_word_reg};
-      wb_data_reg <= {
-        wr_data_reg[row_high*SK_WB_ROW_DW+:SK_WB_ROW_DW],
-        wr_data_reg[row_low*SK_WB_ROW_DW+:SK_WB_ROW_DW]
-      };
-      bl_addr_reg <= wr_index_reg;
-      bl_data_reg <= wr_entry_reg;
-    end
+    wb_lane_reg <= mask_b;
   end
 
-  assign beat_ready = !asm_full_reg;
-  assign idle       = !asm_full_reg && word_count_reg == 2'd0 && !wr_busy_reg && wb_en_reg == {SK_NARR{1'b0}};
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_port
+      wire [1:0] word = wr_word_reg[2*l+:2];
+      wire [2:0] row_low = {1'b0, word};
+      wire [2:0] row_high = {1'b1, word};
+      wire [BLOCK_W-1:0] data = wr_data_reg[l*BLOCK_W+:BLOCK_W];
+      always @(posedge clk) begin
+        if (wr_busy_reg[l]) begin
+          wb_addr_reg[l*SK_WB_AW+:SK_WB_AW] <= {wr_index_reg[l*SK_BL_AW+:SK_BL_AW], word};
+          wb_data_reg[l*SK_WB_DW+:SK_WB_DW] <= {
+            data[row_high*SK_WB_ROW_DW+:SK_WB_ROW_DW], data[row_low*SK_WB_ROW_DW+:SK_WB_ROW_DW]
+          };
+          bl_addr_reg[l*SK_BL_AW+:SK_BL_AW] <= wr_index_reg[l*SK_BL_AW+:SK_BL_AW];
+          bl_data_reg[l*SK_BL_DW+:SK_BL_DW] <= wr_entry_reg[l*SK_BL_DW+:SK_BL_DW];
+        end
+      end
+    end
+  endgenerate
+
+  // A block may enter assembly in the cycle that the one before leaves it
+  assign beat_ready = !asm_full_reg || load_writer;
+  assign idle = !asm_full_reg && word_count_reg == 2'd0 && wr_busy_reg == {LANES{1'b0}} &&
+      wb_en_reg == {SK_NARR{1'b0}};
   assign wb_wr_en = wb_en_reg;
+  assign wb_wr_lane = wb_lane_reg;
   assign wb_wr_addr = wb_addr_reg;
   assign wb_wr_data = wb_data_reg;
   assign bl_wr_en = bl_en_reg;
+  assign bl_wr_lane = wb_lane_reg;
   assign bl_wr_addr = bl_addr_reg;
   assign bl_wr_data = bl_data_reg;
 

@@ -331,14 +331,18 @@ module sk_top #(
   wire                                 sd_beat_ready;
   wire [                SK_AXI_DW-1:0] sd_beat_data;
   wire [                  SK_NARR-1:0] wb_wr_en;
-  wire [                 SK_WB_AW-1:0] wb_wr_addr;
-  wire [                 SK_WB_DW-1:0] wb_wr_data;
+  wire [                  SK_NARR-1:0] wb_wr_lane;
+  wire [               2*SK_WB_AW-1:0] wb_wr_addr;
+  wire [               2*SK_WB_DW-1:0] wb_wr_data;
   wire [                  SK_NARR-1:0] wb_rd_en;
   wire [         SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
   wire [         SK_NARR*SK_WB_CW-1:0] wb_rd_data;
   wire [                  SK_NARR-1:0] bl_wr_en;
-  wire [                 SK_BL_AW-1:0] bl_wr_addr;
-  wire [                 SK_BL_DW-1:0] bl_wr_data;
+  wire [                  SK_NARR-1:0] bl_wr_lane;
+  wire [               2*SK_BL_AW-1:0] bl_wr_addr;
+  wire [               2*SK_BL_DW-1:0] bl_wr_data;
+  wire [                  SK_NARR-1:0] wb_array_dbe;
+  wire [                  SK_NARR-1:0] bl_array_dbe;
   wire [                  SK_NARR-1:0] bl_rd_en;
   wire [         SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   wire [         SK_NARR*SK_BL_DW-1:0] bl_rd_data;
@@ -810,17 +814,21 @@ module sk_top #(
       .svb_rd_guest    (svb_rd_guest),
       .svb_rd_addr     (svb_rd_addr),
       .wb_wr_en        (wb_wr_en),
+      .wb_wr_lane      (wb_wr_lane),
       .wb_wr_addr      (wb_wr_addr),
       .wb_wr_data      (wb_wr_data),
       .wb_rd_en        (wb_rd_en),
       .wb_rd_addr      (wb_rd_addr),
       .wb_rd_data      (wb_rd_data),
       .bl_wr_en        (bl_wr_en),
+      .bl_wr_lane      (bl_wr_lane),
       .bl_wr_addr      (bl_wr_addr),
       .bl_wr_data      (bl_wr_data),
       .bl_rd_en        (bl_rd_en),
       .bl_rd_addr      (bl_rd_addr),
       .bl_rd_data      (bl_rd_data),
+      .wb_array_dbe    (wb_array_dbe),
+      .bl_array_dbe    (bl_array_dbe),
       .sacc_rd_en      (sacc_rd_en),
       .sacc_rd_addr    (sacc_rd_addr),
       .sacc_wr_en      (sacc_wr_en),
@@ -1022,11 +1030,15 @@ module sk_top #(
           .sd_beat_ready(sd_beat_ready),
           .sd_beat_data (sd_beat_data),
           .wb_wr_en     (wb_wr_en),
+          .wb_wr_lane   (wb_wr_lane),
           .wb_wr_addr   (wb_wr_addr),
           .wb_wr_data   (wb_wr_data),
           .bl_wr_en     (bl_wr_en),
+          .bl_wr_lane   (bl_wr_lane),
           .bl_wr_addr   (bl_wr_addr),
           .bl_wr_data   (bl_wr_data),
+          .wb_array_dbe (wb_array_dbe),
+          .bl_array_dbe (bl_array_dbe),
           .sd_len       (sd_len),
           .cnt_rd_en    (cnt_rd_en),
           .cnt_rd_kb    (cnt_rd_kb),
@@ -1042,7 +1054,8 @@ module sk_top #(
       // Decoder requests and count reads go nowhere in the dense build
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_sparse = &{1'b0, sd_valid, sd_first, sd_again, sd_kb0, sd_nkb, sd_rd_ready,
-                             sd_beat_valid, sd_beat_data, cnt_rd_en, cnt_rd_kb, cnt_rd_guest};
+                             sd_beat_valid, sd_beat_data, cnt_rd_en, cnt_rd_kb, cnt_rd_guest,
+                             wb_array_dbe, bl_array_dbe};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign sd_ready      = 1'b0;
@@ -1053,11 +1066,13 @@ module sk_top #(
       assign sd_rd_beats   = 16'd0;
       assign sd_beat_ready = 1'b0;
       assign wb_wr_en      = {SK_NARR{1'b0}};
-      assign wb_wr_addr    = {SK_WB_AW{1'b0}};
-      assign wb_wr_data    = {SK_WB_DW{1'b0}};
+      assign wb_wr_lane    = {SK_NARR{1'b0}};
+      assign wb_wr_addr    = {(2 * SK_WB_AW) {1'b0}};
+      assign wb_wr_data    = {(2 * SK_WB_DW) {1'b0}};
       assign bl_wr_en      = {SK_NARR{1'b0}};
-      assign bl_wr_addr    = {SK_BL_AW{1'b0}};
-      assign bl_wr_data    = {SK_BL_DW{1'b0}};
+      assign bl_wr_lane    = {SK_NARR{1'b0}};
+      assign bl_wr_addr    = {(2 * SK_BL_AW) {1'b0}};
+      assign bl_wr_data    = {(2 * SK_BL_DW) {1'b0}};
       assign sd_len        = {(SK_NARR * SK_BLKCNT_W) {1'b0}};
       assign cnt_rd_data   = {(SK_NARR * SK_BLKCNT_W) {1'b0}};
     end

@@ -15,8 +15,10 @@ module sk_sparse_dec_chk (
     sd_beat_valid,
     sd_beat_ready,
     wb_wr_en,
+    wb_wr_lane,
     wb_wr_addr,
     bl_wr_en,
+    bl_wr_lane,
     bl_wr_addr
 );
 
@@ -35,9 +37,11 @@ module sk_sparse_dec_chk (
   input logic sd_beat_valid;
   input logic sd_beat_ready;
   input logic [SK_NARR-1:0] wb_wr_en;
-  input logic [SK_WB_AW-1:0] wb_wr_addr;
+  input logic [SK_NARR-1:0] wb_wr_lane;
+  input logic [2*SK_WB_AW-1:0] wb_wr_addr;
   input logic [SK_NARR-1:0] bl_wr_en;
-  input logic [SK_BL_AW-1:0] bl_wr_addr;
+  input logic [SK_NARR-1:0] bl_wr_lane;
+  input logic [2*SK_BL_AW-1:0] bl_wr_addr;
 
   // =========================================================================
   // Command
@@ -78,13 +82,40 @@ module sk_sparse_dec_chk (
   // =========================================================================
   // Bank and list writes
   // =========================================================================
+  // Each writer holds one array or, for a 1x1 block, all of them
+  logic [SK_NARR-1:0] en_a;
+  logic [SK_NARR-1:0] en_b;
+  logic [SK_NARR-1:0] list_a;
+  logic [SK_NARR-1:0] list_b;
+
+  assign en_a   = wb_wr_en & ~wb_wr_lane;
+  assign en_b   = wb_wr_en & wb_wr_lane;
+  assign list_a = bl_wr_en & ~bl_wr_lane;
+  assign list_b = bl_wr_en & bl_wr_lane;
+
   a_bank_one_or_all :
+  assert property (@(posedge clk) disable iff (rst || flush) ($onehot0(
+      en_a
+  ) || en_a == {SK_NARR{1'b1}}) && $onehot0(
+      en_b
+  ));
+  a_list_one :
   assert property (@(posedge clk) disable iff (rst || flush) $onehot0(
-      wb_wr_en
-  ) || wb_wr_en == {SK_NARR{1'b1}});
+      list_b
+  ) && ($onehot0(
+      list_a
+  ) || list_a == {SK_NARR{1'b1}}));
+
+  // A load writes the list entry with the first word of its block; a list
+  // repair writes the list alone on the first port
   a_list_with_word0 :
   assert property (@(posedge clk) disable iff (rst || flush)
-      bl_wr_en != '0 |-> bl_wr_en == wb_wr_en && wb_wr_addr == {bl_wr_addr, 2'd0});
+      list_b != '0 |-> (en_b & list_b) == list_b && wb_wr_addr[SK_WB_AW+:SK_WB_AW] ==
+      {bl_wr_addr[SK_BL_AW+:SK_BL_AW], 2'd0});
+  a_list_with_word0_a :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      list_a != '0 && wb_wr_en != '0 |-> list_a == en_a && wb_wr_addr[0+:SK_WB_AW] ==
+      {bl_wr_addr[0+:SK_BL_AW], 2'd0});
   a_write_busy :
   assert property (@(posedge clk) disable iff (rst || flush) wb_wr_en != '0 |-> busy);
 
@@ -104,7 +135,9 @@ bind sk_sparse_dec sk_sparse_dec_chk u_chk (
     .sd_beat_valid(sd_beat_valid),
     .sd_beat_ready(sd_beat_ready),
     .wb_wr_en     (wb_wr_en),
+    .wb_wr_lane   (wb_wr_lane),
     .wb_wr_addr   (wb_wr_addr),
     .bl_wr_en     (bl_wr_en),
+    .bl_wr_lane   (bl_wr_lane),
     .bl_wr_addr   (bl_wr_addr)
 );

@@ -41,14 +41,18 @@ module tb_spad_sparse;
   logic [               SK_NARR-1:0] svb_rd_guest;
   logic [     SK_NARR*SK_SVB_AW-1:0] svb_rd_addr;
   logic [               SK_NARR-1:0] wb_wr_en;
-  logic [              SK_WB_AW-1:0] wb_wr_addr;
-  logic [              SK_WB_DW-1:0] wb_wr_data;
+  logic [               SK_NARR-1:0] wb_wr_lane;
+  logic [            2*SK_WB_AW-1:0] wb_wr_addr;
+  logic [            2*SK_WB_DW-1:0] wb_wr_data;
   logic [               SK_NARR-1:0] wb_rd_en;
   logic [      SK_NARR*SK_WB_AW-1:0] wb_rd_addr;
   wire  [      SK_NARR*SK_WB_CW-1:0] wb_rd_data;
   logic [               SK_NARR-1:0] bl_wr_en;
-  logic [              SK_BL_AW-1:0] bl_wr_addr;
-  logic [              SK_BL_DW-1:0] bl_wr_data;
+  logic [               SK_NARR-1:0] bl_wr_lane;
+  logic [            2*SK_BL_AW-1:0] bl_wr_addr;
+  logic [            2*SK_BL_DW-1:0] bl_wr_data;
+  wire  [               SK_NARR-1:0] wb_array_dbe;
+  wire  [               SK_NARR-1:0] bl_array_dbe;
   logic [               SK_NARR-1:0] bl_rd_en;
   logic [      SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   wire  [      SK_NARR*SK_BL_DW-1:0] bl_rd_data;
@@ -110,17 +114,21 @@ module tb_spad_sparse;
       .wt_rd_row     ('0),
       .wt_rd_data    (wt_rd_data),
       .wb_wr_en      (wb_wr_en),
+      .wb_wr_lane    (wb_wr_lane),
       .wb_wr_addr    (wb_wr_addr),
       .wb_wr_data    (wb_wr_data),
       .wb_rd_en      (wb_rd_en),
       .wb_rd_addr    (wb_rd_addr),
       .wb_rd_data    (wb_rd_data),
       .bl_wr_en      (bl_wr_en),
+      .bl_wr_lane    (bl_wr_lane),
       .bl_wr_addr    (bl_wr_addr),
       .bl_wr_data    (bl_wr_data),
       .bl_rd_en      (bl_rd_en),
       .bl_rd_addr    (bl_rd_addr),
       .bl_rd_data    (bl_rd_data),
+      .wb_array_dbe  (wb_array_dbe),
+      .bl_array_dbe  (bl_array_dbe),
       .par_wr_en     (1'b0),
       .par_wr_half   (1'b0),
       .par_wr_addr   ('0),
@@ -553,14 +561,16 @@ module tb_spad_sparse;
       // The first cycle after the reset writes every array, and the next
       // reads the words back.
       if (cycle == resumed || (cycle != resumed + 1 && $urandom_range(2) == 0)) begin
-        wb_wr_addr = SK_WB_AW'($urandom_range(WB_WORDS - 1));
-        wb_wr_data = SK_WB_DW'(random_bits(SK_WB_DW));
+        wb_wr_addr = {SK_WB_AW'($urandom_range(WB_WORDS - 1)), SK_WB_AW'($urandom_range(WB_WORDS - 1))};
+        wb_wr_data = (2*SK_WB_DW)'(random_bits(2 * SK_WB_DW));
+        wb_wr_lane = SK_NARR'($urandom());
         wb_wr_en   = SK_NARR'($urandom()) | SK_NARR'(1 << $urandom_range(SK_NARR - 1));
         if (cycle == resumed) wb_wr_en = '1;
       end
       if (cycle == resumed || (cycle != resumed + 1 && $urandom_range(2) == 0)) begin
-        bl_wr_addr = SK_BL_AW'($urandom_range(BL_WORDS - 1));
-        bl_wr_data = SK_BL_DW'($urandom());
+        bl_wr_addr = {SK_BL_AW'($urandom_range(BL_WORDS - 1)), SK_BL_AW'($urandom_range(BL_WORDS - 1))};
+        bl_wr_data = {SK_BL_DW'($urandom()), SK_BL_DW'($urandom())};
+        bl_wr_lane = SK_NARR'($urandom());
         bl_wr_en   = SK_NARR'($urandom());
         if (cycle == resumed) bl_wr_en = '1;
       end
@@ -604,17 +614,20 @@ module tb_spad_sparse;
         end
       end
       for (int a = 0; a < SK_NARR; a++) begin
+        // Each array writes from the port its lane bit names
         if (wb_wr_en[a]) begin
-          wb_mem[a][wb_wr_addr] = wb_wr_data;
-          wb_known[a][wb_wr_addr] = 1;
+          int w = wb_wr_addr[wb_wr_lane[a]*SK_WB_AW+:SK_WB_AW];
+          wb_mem[a][w] = wb_wr_data[wb_wr_lane[a]*SK_WB_DW+:SK_WB_DW];
+          wb_known[a][w] = 1;
           last_wb_cycle[a] = cycle;
-          last_wb_addr[a] = wb_wr_addr;
+          last_wb_addr[a] = w;
         end
         if (bl_wr_en[a]) begin
-          bl_mem[a][bl_wr_addr] = bl_wr_data;
-          bl_known[a][bl_wr_addr] = 1;
+          int w = bl_wr_addr[bl_wr_lane[a]*SK_BL_AW+:SK_BL_AW];
+          bl_mem[a][w] = bl_wr_data[bl_wr_lane[a]*SK_BL_DW+:SK_BL_DW];
+          bl_known[a][w] = 1;
           last_bl_cycle[a] = cycle;
-          last_bl_addr[a] = bl_wr_addr;
+          last_bl_addr[a] = w;
         end
       end
 
@@ -757,6 +770,28 @@ module tb_spad_sparse;
     return kind == KIND_V_HOME || kind == KIND_V_GUEST || kind == KIND_ACC;
   endfunction
 
+  // Per-array double error flags, counted
+  int wb_dbe_count[SK_NARR];
+  int bl_dbe_count[SK_NARR];
+
+  initial begin
+    foreach (wb_dbe_count[a]) begin
+      wb_dbe_count[a] = 0;
+      bl_dbe_count[a] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int a = 0; a < SK_NARR; a++) begin
+      if (wb_array_dbe[a]) wb_dbe_count[a]++;
+      if (bl_array_dbe[a]) bl_dbe_count[a]++;
+    end
+  end
+
+  function automatic logic [SK_NARR-1:0] flags_since(int counts[SK_NARR], int prior[SK_NARR]);
+    for (int a = 0; a < SK_NARR; a++) flags_since[a] = counts[a] != prior[a];
+  endfunction
+
   // Single flip corrected and counted, then a double flip reported. The bits
   // stay in codeword lane (0 or 1 for the weight bank, 0 to 9 for the
   // accumulator) and are flipped back afterwards.
@@ -768,6 +803,8 @@ module tb_spad_sparse;
     int second_bit;
     logic [511:0] expected;
     int cb_width;
+    int wb_before[SK_NARR];
+    int bl_before[SK_NARR];
     width = code_width(kind);
     cb_width = (kind == KIND_ACC && lane == SK_NLANE) ? SK_CNT_CW : width;
     base = lane * width;
@@ -787,6 +824,8 @@ module tb_spad_sparse;
     // single error
     @(negedge clk);
     idle();
+    wb_before = wb_dbe_count;
+    bl_before = bl_dbe_count;
     flip(kind, array, half, addr, first_bit);
     @(negedge clk);
     read_target(kind, array, half, addr);
@@ -808,6 +847,8 @@ module tb_spad_sparse;
                    expected);
     endcase
     expect_equal("no double error on a single flip", 512'(sp_err_valid), 512'(0));
+    expect_equal("no array double error on a single flip", 512'({flags_since(wb_dbe_count, wb_before), flags_since(bl_dbe_count, bl_before)}),
+                 512'(0));
     @(negedge clk);
     @(negedge clk);
     expect_equal($sformatf("correction count, kind %0d", kind), 512'(corr_inc), 512'(1));
@@ -815,6 +856,8 @@ module tb_spad_sparse;
     expect_equal("correction count after", 512'(corr_inc), 512'(0));
 
     // double error
+    wb_before = wb_dbe_count;
+    bl_before = bl_dbe_count;
     flip(kind, array, half, addr, second_bit);
     @(negedge clk);
     read_target(kind, array, half, addr);
@@ -826,6 +869,10 @@ module tb_spad_sparse;
     expect_equal("double error half", 512'(sp_err_half), 512'(has_half(kind) ? half : 0));
     expect_equal("double error address", 512'(sp_err_addr), 512'({
                  8'(array), 8'(lane), word_of(kind, addr)}));
+    expect_equal("bank double error of the array", 512'(flags_since(wb_dbe_count, wb_before)),
+                 512'(kind == KIND_WB ? (1 << array) : 0));
+    expect_equal("list double error of the array", 512'(flags_since(bl_dbe_count, bl_before)),
+                 512'(kind == KIND_BL ? (1 << array) : 0));
     @(negedge clk);
     expect_equal("double error one cycle", 512'(sp_err_valid), 512'(0));
     @(negedge clk);
@@ -1013,9 +1060,11 @@ module tb_spad_sparse;
     vb_rd_half = 1'b0;
     svb_rd_guest = '0;
     svb_rd_addr = '0;
+    wb_wr_lane = '0;
     wb_wr_addr = '0;
     wb_wr_data = '0;
     wb_rd_addr = '0;
+    bl_wr_lane = '0;
     bl_wr_addr = '0;
     bl_wr_data = '0;
     bl_rd_addr = '0;

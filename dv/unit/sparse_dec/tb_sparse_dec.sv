@@ -65,11 +65,15 @@ module tb_sparse_dec #(
   wire sd_beat_ready;
   logic [SK_AXI_DW-1:0] sd_beat_data;
   wire [SK_NARR-1:0] wb_wr_en;
-  wire [SK_WB_AW-1:0] wb_wr_addr;
-  wire [SK_WB_DW-1:0] wb_wr_data;
+  wire [SK_NARR-1:0] wb_wr_lane;
+  wire [2*SK_WB_AW-1:0] wb_wr_addr;
+  wire [2*SK_WB_DW-1:0] wb_wr_data;
   wire [SK_NARR-1:0] bl_wr_en;
-  wire [SK_BL_AW-1:0] bl_wr_addr;
-  wire [SK_BL_DW-1:0] bl_wr_data;
+  wire [SK_NARR-1:0] bl_wr_lane;
+  wire [2*SK_BL_AW-1:0] bl_wr_addr;
+  wire [2*SK_BL_DW-1:0] bl_wr_data;
+  logic [SK_NARR-1:0] wb_array_dbe = '0;
+  logic [SK_NARR-1:0] bl_array_dbe = '0;
   wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
   logic cnt_rd_en = 1'b0;
   logic [2:0] cnt_rd_kb;
@@ -101,11 +105,15 @@ module tb_sparse_dec #(
       .sd_beat_ready(sd_beat_ready),
       .sd_beat_data (sd_beat_data),
       .wb_wr_en     (wb_wr_en),
+      .wb_wr_lane   (wb_wr_lane),
       .wb_wr_addr   (wb_wr_addr),
       .wb_wr_data   (wb_wr_data),
       .bl_wr_en     (bl_wr_en),
+      .bl_wr_lane   (bl_wr_lane),
       .bl_wr_addr   (bl_wr_addr),
       .bl_wr_data   (bl_wr_data),
+      .wb_array_dbe (wb_array_dbe),
+      .bl_array_dbe (bl_array_dbe),
       .sd_len       (sd_len),
       .cnt_rd_en    (cnt_rd_en),
       .cnt_rd_kb    (cnt_rd_kb),
@@ -138,6 +146,8 @@ module tb_sparse_dec #(
   int gap_pct = 20;
   int max_latency = 30;
   longint beats_asked = 0;
+  longint run_log[$];
+  int runs_done = 0;
 
   function automatic logic [SK_AXI_DW-1:0] mem_beat(longint addr);
     logic [SK_AXI_DW-1:0] data;
@@ -167,12 +177,14 @@ module tb_sparse_dec #(
               fail($sformatf("run address %h not beat-aligned", sd_rd_addr));
             if (sd_rd_beats == 16'd0) fail("run of zero beats");
             run_addr.push_back(longint'(sd_rd_addr));
+            run_log.push_back(longint'(sd_rd_addr));
             run_beats.push_back(int'(sd_rd_beats));
             run_wait.push_back(pick(0, max_latency));
           end
           if (sd_beat_valid) begin
             beat_no++;
             if (beat_no == run_beats[0]) begin
+              runs_done++;
               void'(run_addr.pop_front());
               void'(run_beats.pop_front());
               void'(run_wait.pop_front());
@@ -517,15 +529,20 @@ module tb_sparse_dec #(
     end
   endtask
 
+  // Each array takes its write from the port its lane bit names
   always @(posedge clk) begin
     for (int r = 0; r < SK_NARR; r++) begin
       if (wb_wr_en[r]) begin
-        bank[r][wb_wr_addr] = wb_wr_data;
-        bank_writes[r][wb_wr_addr]++;
+        logic [SK_WB_AW-1:0] a;
+        a = wb_wr_addr[wb_wr_lane[r]*SK_WB_AW+:SK_WB_AW];
+        bank[r][a] = wb_wr_data[wb_wr_lane[r]*SK_WB_DW+:SK_WB_DW];
+        bank_writes[r][a]++;
       end
       if (bl_wr_en[r]) begin
-        list[r][bl_wr_addr] = bl_wr_data;
-        list_writes[r][bl_wr_addr]++;
+        logic [SK_BL_AW-1:0] a;
+        a = bl_wr_addr[bl_wr_lane[r]*SK_BL_AW+:SK_BL_AW];
+        list[r][a] = bl_wr_data[bl_wr_lane[r]*SK_BL_DW+:SK_BL_DW];
+        list_writes[r][a]++;
       end
     end
   end
@@ -1025,6 +1042,176 @@ module tb_sparse_dec #(
     max_latency = 30;
   endtask
 
+  // Table bytes rewritten in memory once every table of the k-group has
+  // been read: the load must keep the layout of that first read
+  task automatic table_change(int index);
+    bit err;
+    bit timed_out;
+    int nkb;
+    set_layer(pick(60, 300), pick(16, 64), 64'h200000 + 64'h40000 * index, 1'b0);
+    fill_u();
+    make_maps(pick(20, 45), 1'(pick(0, 1)));
+    while (busiest() > SK_BLK_MAX) make_maps(20, 1'b1);
+    place_stream();
+    nkb = group_kbs(0);
+    expect_group(0, 1'b0);
+    run_log.delete();
+    runs_done = 0;
+    fork
+      run_load(1'b1, 1'b0, 0, nkb, err, timed_out);
+      begin
+        int changed = 0;
+        @(negedge clk);
+        while (runs_done < nkb && !sd_done) @(negedge clk);
+        for (int kl = 0; kl < nkb && kl < run_log.size(); kl++) begin
+          for (int i = 0; i < 4 * lay_cb; i++) begin
+            mem[(run_log[kl]+i)%ADDR_TOP] = byte'($urandom);
+            changed++;
+          end
+        end
+        if (changed == 0) fail($sformatf("table change %0d: no table read seen", index));
+      end
+    join
+    if (timed_out) fail($sformatf("table change %0d: load did not end", index));
+    else if (err) fail($sformatf("table change %0d: sd_err, the tables read first were valid", index));
+    else check_group($sformatf("table change %0d (C %0d K %0d)", index, lay_c, lay_k), nkb);
+  endtask
+
+  // Expected list of one array after a repair: its entries rewritten once,
+  // no other list or bank word written
+  task automatic check_repair(string name, logic [SK_NARR-1:0] arrays);
+    int bad = 0;
+    if (beats_asked != 0) begin
+      bad++;
+      fail($sformatf("%s: %0d beats read from memory", name, beats_asked));
+    end
+    for (int r = 0; r < SK_NARR; r++) begin
+      int n = arrays[r] ? exp_entry[r].size() : 0;
+      for (int i = 0; i < 64; i++) begin
+        int want = i < n ? 1 : 0;
+        if (list_writes[r][i] != want) begin
+          if (bad++ < 4)
+            fail($sformatf(
+                 "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
+        end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
+          if (bad++ < 4)
+            fail($sformatf(
+                 "%s array %0d list entry %0d is %h, expected %h",
+                 name,
+                 r,
+                 i,
+                 list[r][i],
+                 exp_entry[r][i]
+                 ));
+        end
+      end
+      for (int a = 0; a < 256; a++) begin
+        if (bank_writes[r][a] != 0 && bad++ < 4)
+          fail($sformatf("%s array %0d bank word %0d written", name, r, a));
+      end
+      if (int'(sd_len[r*SK_BLKCNT_W+:SK_BLKCNT_W]) != exp_entry[r].size() && bad++ < 4)
+        fail($sformatf("%s array %0d sd_len changed", name, r));
+    end
+    if (bad == 0) n_pass++;
+  endtask
+
+  task automatic pulse_errors(logic [SK_NARR-1:0] lists, logic [SK_NARR-1:0] banks);
+    @(negedge clk);
+    bl_array_dbe <= lists;
+    wb_array_dbe <= banks;
+    @(negedge clk);
+    bl_array_dbe <= '0;
+    wb_array_dbe <= '0;
+    repeat (pick(1, 5)) @(negedge clk);
+  endtask
+
+  // List double errors after a whole 3x3 load: the lists of the failing
+  // arrays are rebuilt from the kept rows without a memory read; with a bank
+  // error too, a 1x1 k-group, or a kept row that fails its own check, the
+  // k-group is loaded again
+  int repair_cycles_max = 0;
+
+  task automatic list_repair(int index);
+    bit err;
+    bit timed_out;
+    logic [SK_NARR-1:0] arrays;
+    int nkb;
+    int kb0;
+    string name;
+    set_layer(pick(8, 300), pick(8, 64), 64'h400000 + 64'h40000 * index, 1'b0);
+    fill_u();
+    make_maps(pick(20, 60), 1'b1);
+    while (busiest() > SK_BLK_MAX) make_maps(20, 1'b1);
+    place_stream();
+    kb0 = 0;
+    nkb = group_kbs(kb0);
+    name = $sformatf("list repair %0d (C %0d K %0d kb0 %0d)", index, lay_c, lay_k, kb0);
+    expect_group(kb0, 1'b0);
+    run_load(1'b1, 1'b0, kb0, nkb, err, timed_out);
+    if (timed_out || err) begin
+      fail($sformatf("%s: first load failed", name));
+      return;
+    end
+    check_group(name, nkb);
+
+    // Lists only, one to three arrays, corrupted in the shadow
+    arrays = '0;
+    repeat (pick(1, 3)) arrays[pick(0, SK_NARR - 1)] = 1'b1;
+    pulse_errors(arrays, '0);
+    for (int r = 0; r < SK_NARR; r++)
+    if (arrays[r]) for (int i = 0; i < 64; i++) list[r][i] = SK_BL_DW'($urandom);
+    run_load(1'b0, 1'b1, kb0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: repair did not end cleanly", name));
+    else check_repair(name, arrays);
+    if (load_cycles > repair_cycles_max) repair_cycles_max = load_cycles;
+    $display("INFO %s: arrays %h rebuilt in %0d cycles", name, arrays, load_cycles);
+
+    // A bank error as well: whole reload
+    pulse_errors(arrays, SK_NARR'(1) << pick(0, SK_NARR - 1));
+    run_load(1'b0, 1'b1, kb0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: reload after a bank error failed", name));
+    else begin
+      if (beats_asked == 0) fail($sformatf("%s: no reload after a bank error", name));
+      check_group({name, " bank error"}, nkb);
+    end
+
+    // A kept row with a double error: the repair gives up and reloads
+    dut.u_row.u_ram.mem[0][5]  = ~dut.u_row.u_ram.mem[0][5];
+    dut.u_row.u_ram.mem[0][40] = ~dut.u_row.u_ram.mem[0][40];
+    pulse_errors(arrays, '0);
+    run_load(1'b0, 1'b1, kb0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: reload after a bad kept row failed", name));
+    else begin
+      if (beats_asked == 0) fail($sformatf("%s: no reload after a bad kept row", name));
+      check_group({name, " bad kept row"}, nkb);
+    end
+
+    // A single-bit error in a kept row is corrected
+    dut.u_row.u_ram.mem[0][7] = ~dut.u_row.u_ram.mem[0][7];
+    pulse_errors(arrays, '0);
+    run_load(1'b0, 1'b1, kb0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: repair over a corrected row failed", name));
+    else check_repair({name, " corrected row"}, arrays);
+  endtask
+
+  // A 1x1 k-group is loaded again on a list error
+  task automatic conv1_list_error();
+    bit err;
+    bit timed_out;
+    set_layer(pick(8, 200), pick(8, 40), 64'h800000, 1'b1);
+    place_conv1();
+    expect_group(0, 1'b1);
+    run_load(1'b1, 1'b0, 0, group_kbs(0), err, timed_out);
+    check_group("1x1 list error, first load", group_kbs(0));
+    pulse_errors(16'h0010, '0);
+    run_load(1'b0, 1'b1, 0, group_kbs(0), err, timed_out);
+    if (timed_out || err) fail("1x1 list error: reload failed");
+    else begin
+      if (beats_asked == 0) fail("1x1 list error: no reload");
+      check_group("1x1 list error, reload", group_kbs(0));
+    end
+  endtask
+
   // =========================================================================
   // Sequence
   // =========================================================================
@@ -1038,6 +1225,10 @@ module tb_sparse_dec #(
     for (int i = 0; i < N_RANDOM; i++) random_conv3(i);
     for (int i = 0; i < N_CONV1; i++) random_conv1(i);
     format_errors();
+    if (!VIA_DMA) for (int i = 0; i < 8; i++) table_change(i);
+    for (int i = 0; i < 8; i++) list_repair(i);
+    conv1_list_error();
+    $display("INFO list repair: at most %0d cycles from command to done", repair_cycles_max);
     for (int i = 0; i < 6; i++) flush_mid_load(i + 1);
     for (int i = 0; i < 4; i++) reset_mid_load(i + 1);
 
