@@ -1203,7 +1203,7 @@ Figure                                                 Measured
 64-channel 3x3 k-group at 40% occupancy (406 blocks,   1,316 cycles, 3.24 cycles
 1,226 beats): load from command to ``sd_done``         per block (29.8 bytes per
                                                        cycle)
-List rebuild of one to three arrays after a list       36 to 155 cycles from
+List rebuild of one to three arrays after a list       40 to 224 cycles from
 double error, eight random 3x3 k-groups (C up to 300)  command to ``sd_done``
 =====================================================  =========================
 
