@@ -208,6 +208,22 @@ The findings are listed below.
        failures of one pass and one failure in each of three passes.
        ``make formal`` proves that a third failure stops the job (task
        third); its retry-bound task is undecided (known issue).
+   * - DR-21
+     - The planned wrap test (C = 2,048, V = -512, U = -2,048 on every
+       product of one lane) puts no guest marks on that lane. Its guest slot
+       then holds zero, full width equals modulo 2^32, and the test passes
+       while the output check adds the home and guest lane sums at full
+       width and would fail a pass whose home and guest lane values add to
+       2^31 or more.
+     - Medium
+     - The wrap test splits the lane's blocks between home and guest with
+       guest marks. The output check takes 2^32 off, or puts it back, for
+       every lane whose home and guest values add outside the int32 range,
+       as the transform's lane-by-lane add does.
+     - ``dv/unit/out`` in the sparse build: wrap drains with home and guest
+       lanes of 2^30 or more in magnitude, no report and exact staging
+       words. The top-level wrap test with a split lane is not part of this
+       change and has not been run with it.
 
 2 Smaller corrections
 =====================

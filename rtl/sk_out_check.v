@@ -256,9 +256,15 @@ module sk_out_check #(
   // =========================================================================
   // The lane sums of the home word of array p and the guest word of array
   // p + 1 are added here, apart from the transform's own add, so that a
-  // fault in either add fails the full-width check.
+  // fault in either add fails the full-width check. The transform adds the
+  // two words lane by lane modulo 2^32, so every lane whose home and guest
+  // values add past the int32 range takes 2^32 off, or puts it back, here.
   generate
     if (SPARSE != 0) begin : g_pos_sum
+      // Lanes wrapped up minus lanes wrapped down, modulo 16, which is enough
+      // because the true sum fits in LS_W bits
+      localparam integer WRAP_W = PS_W - SK_ACC_W;
+
       reg [SK_NARR*LS_W-1:0] home_sum_reg;
       reg [SK_NARR*PS_W-1:0] pos_sum_reg;
       reg                    l1_guest_reg;
@@ -291,12 +297,65 @@ module sk_out_check #(
       end
 
       for (p = 0; p < SK_NARR; p = p + 1) begin : g_pos
-        wire [LS_W-1:0] home = home_sum_reg[p*LS_W+:LS_W];
-        wire [LS_W-1:0] guest = l3_sum_reg[((p+1)%SK_NARR)*LS_W+:LS_W];
+        localparam integer GUEST = (p + 1) % SK_NARR;
+
+        reg  [SK_NCOL*SK_ACC_W-1:0] home_lane_reg;
+        reg  [         SK_NCOL-1:0] wrap_up_reg;
+        reg  [         SK_NCOL-1:0] wrap_down_reg;
+        reg  [          WRAP_W-1:0] l2_wrap_reg;
+        reg  [          WRAP_W-1:0] l3_wrap_reg;
+        reg  [          WRAP_W-1:0] wrap_count;
+        wire [            LS_W-1:0] home = home_sum_reg[p*LS_W+:LS_W];
+        wire [            LS_W-1:0] guest = l3_sum_reg[GUEST*LS_W+:LS_W];
+
+        always @(posedge clk) begin
+          if (in_valid && !in_guest) begin
+            home_lane_reg <= in_word[p*SK_ACCB_DW+:SK_NCOL*SK_ACC_W];
+          end
+        end
+
+        // Lane overflow, up past 2^31 - 1 or down past -2^31
+        for (k = 0; k < SK_NCOL; k = k + 1) begin : g_wrap
+          wire [SK_ACC_W-1:0] home_lane = home_lane_reg[k*SK_ACC_W+:SK_ACC_W];
+          wire [SK_ACC_W-1:0] guest_lane = in_word[GUEST*SK_ACCB_DW+k*SK_ACC_W+:SK_ACC_W];
+          // Only the carry out of the low 31 bits is used
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [SK_ACC_W-1:0] low_sum = {1'b0, home_lane[SK_ACC_W-2:0]} +
+              {1'b0, guest_lane[SK_ACC_W-2:0]};
+          /* verilator lint_on UNUSEDSIGNAL */
+          wire home_neg = home_lane[SK_ACC_W-1];
+          wire guest_neg = guest_lane[SK_ACC_W-1];
+
+          always @(posedge clk) begin
+            if (in_valid && in_guest) begin
+              wrap_up_reg[k]   <= ~home_neg & ~guest_neg & low_sum[SK_ACC_W-1];
+              wrap_down_reg[k] <= home_neg & guest_neg & ~low_sum[SK_ACC_W-1];
+            end
+          end
+        end
+
+        always @(*) begin : p_wrap_count
+          integer lane;
+          wrap_count = {WRAP_W{1'b0}};
+          for (lane = 0; lane < SK_NCOL; lane = lane + 1) begin
+            wrap_count = wrap_count + {{(WRAP_W - 1) {1'b0}}, wrap_up_reg[lane]} -
+                {{(WRAP_W - 1) {1'b0}}, wrap_down_reg[lane]};
+          end
+        end
+
+        always @(posedge clk) begin
+          if (l1_valid_reg && l1_guest_reg) begin
+            l2_wrap_reg <= wrap_count;
+          end
+          if (l2_valid_reg && l2_guest_reg) begin
+            l3_wrap_reg <= l2_wrap_reg;
+          end
+        end
 
         always @(posedge clk) begin
           if (l3_valid_reg && l3_guest_reg) begin
-            pos_sum_reg[p*PS_W+:PS_W] <= {home[LS_W-1], home} + {guest[LS_W-1], guest};
+            pos_sum_reg[p*PS_W+:PS_W] <= {home[LS_W-1], home} + {guest[LS_W-1], guest} -
+                {l3_wrap_reg, {SK_ACC_W{1'b0}}};
           end
         end
       end

@@ -14,6 +14,7 @@ module tb_out #(
   localparam int N_CLEAN = 120;
   localparam int N_FAULTS = 80;
   localparam int N_RESETS = 6;
+  localparam int N_WRAP = 6;
   localparam int N_ADDR = 48;
 
   // Latency allowance of a drain beyond its item slots, in cycles
@@ -510,14 +511,21 @@ module tb_out #(
   // =========================================================================
   // Stimulus
   // =========================================================================
-  function automatic int rand_lane(input int style);
+  // Style 3 gives every lane a magnitude of 2^30 or more, with one sign per
+  // lane for the whole pass, so that most home and guest pairs of a lane add
+  // past the int32 range
+  bit [SK_NCOL-1:0] wrap_negative;
+
+  function automatic int rand_lane(input int style, input int lane);
+    int magnitude;
     case (style)
       0: return $urandom_range(0, 4000) - 2000;
       1: return $urandom_range(0, 2000000) - 1000000;
-      // Home and guest lanes stay within 2^30, so that their sum does not
-      // wrap (known issue sparse_m_wrap)
-      default:
-      return SPARSE ? int'($urandom_range(0, 32'h7fffffff)) - 32'sh40000000 : int'($urandom);
+      2: return int'($urandom);
+      default: begin
+        magnitude = int'($urandom_range(32'h4000_0000, 32'h7fff_ffff));
+        return wrap_negative[lane] ? -magnitude - int'($urandom_range(0, 1)) : magnitude;
+      end
     endcase
   endfunction
 
@@ -528,7 +536,7 @@ module tb_out #(
     logic [SK_ACCB_DW-1:0] word;
     logic [  SK_ACC_W-1:0] sum = '0;
     for (int j = 0; j < SK_NCOL; j++) begin
-      word[j*SK_ACC_W+:SK_ACC_W] = stale ? $urandom : rand_lane(style);
+      word[j*SK_ACC_W+:SK_ACC_W] = stale ? $urandom : rand_lane(style, j);
       sum += word[j*SK_ACC_W+:SK_ACC_W];
     end
     word[SK_NCOL*SK_ACC_W+:SK_ACC_W]  = stale ? $urandom : sum;
@@ -552,8 +560,7 @@ module tb_out #(
     c.cnt_expect = $urandom_range(1, 256);
   endtask
 
-  task automatic fill_memories(input cmd_t c);
-    int style = $urandom_range(0, 2);
+  task automatic fill_memories(input cmd_t c, input int style = $urandom_range(0, 2));
     // Sparse counts: a third of the (array, kb, side) words are not reached
     for (int p = 0; p < SK_NARR && SPARSE; p++) begin
       for (int kbl = 0; kbl < 8; kbl++) begin
@@ -668,7 +675,29 @@ module tb_out #(
   int max_extra [2] = '{0, 0};
   int full_drain[2] = '{0, 0};
 
-  task automatic run_clean(input bit conv1, input bit full = 0);
+  // Lanes of the sparse drains whose home and guest values add past the
+  // int32 range, where both words are reached
+  int wrapped_lanes = 0;
+
+  function automatic int count_wrapped(input cmd_t c);
+    int count = 0;
+    for (int slot = 0; slot < c.ntiles; slot++) begin
+      for (int kbl = 0; kbl < c.nkb; kbl++) begin
+        for (int q = 0; q < SK_NARR; q++) begin
+          int guest = (q + 1) % SK_NARR;
+          if (cnt_table[q][kbl][0] == 0 || cnt_table[guest][kbl][1] == 0) continue;
+          for (int j = 0; j < SK_NCOL; j++) begin
+            longint sum = lane_value(acc_mem[c.acc_half][slot*8+kbl][q], j) +
+                lane_value(acc_mem[c.acc_half][(slot+GUEST_SLOT)*8+kbl][guest], j);
+            if (sum > 64'sd2147483647 || sum < -64'sd2147483648) count++;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic run_clean(input bit conv1, input bit full = 0, input bit wrap = 0);
     cmd_t c;
     int cycles;
     int items;
@@ -680,7 +709,17 @@ module tb_out #(
       c.nkb = 8;
       c.ntiles = SLOTS;
     end
-    fill_memories(c);
+    if (wrap) begin
+      wrap_negative = SK_NCOL'($urandom);
+      fill_memories(c, 3);
+      if (SPARSE) begin
+        int count = count_wrapped(c);
+        check(count > 0, "wrap drain: some home and guest lanes add past the int32 range");
+        wrapped_lanes += count;
+      end
+    end else begin
+      fill_memories(c);
+    end
     clear_staging();
     reports.delete();
     dbe_half = -1;
@@ -1115,6 +1154,7 @@ module tb_out #(
     repeat (2) @(negedge clk);
 
     for (int n = 0; n < N_CLEAN; n++) run_clean(n % 2, n < 4);
+    for (int n = 0; n < N_WRAP; n++) run_clean(n % 2, n < 2, 1);
     for (int n = 0; n < N_FAULTS; n++) begin
       late_reports = 0;
       run_fault(n % 2, fault_t'(1 + (n / 2) % N_KINDS));
@@ -1128,6 +1168,8 @@ module tb_out #(
              full_drain[1]);
     $display("Largest latency beyond the item slots: 3x3 %0d, 1x1 %0d cycles", max_extra[0],
              max_extra[1]);
+    if (SPARSE) $display("Wrap drains: %0d lanes with home plus guest past the int32 range",
+                         wrapped_lanes);
     $display("Faults reported as expected (runs):");
     for (int f = 1; f <= N_KINDS; f++) begin
       $display("  %-8s %3d of %3d", fault_name[f], fault_seen[f], fault_runs[f]);
