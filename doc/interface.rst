@@ -265,7 +265,12 @@ does not change DATA0 and DATA1 while the log holds an entry. Failed descriptor
 checks, descriptor bus errors and aborts are not logged.
 
 Each read of a bad word is checked and logged, so one bad word read several
-times (a parameter word is read once per tile) gives several entries.
+times (a parameter word is read once per tile) gives several entries. Double
+errors that different scratchpad ports find in the same cycle are each logged
+and charged, one cycle apart. Bad words that one port reads in the same cycle
+(in two activation banks, for example), or while a report of that port still
+waits, give one entry. The entry names the lowest bank and fails the same
+pass.
 
 A bus error (SLVERR or DECERR) is logged with source 24, kind 6, tile 0 and the
 burst address bits 31:0 as syndrome. A timeout is not logged. An activation

@@ -107,15 +107,18 @@ dv/unit/spad_bank                      Read-after-write order of one RAM bank ag
                                        one-port and two-port halves
 dv/unit/spad_sparse                    Scratchpad of the sparse build against the
                                        testbench's own memories and SECDED encoder:
-                                       home and guest V reads (the guest RAM of
-                                       array r holds the word of array r - 1),
+                                       home and guest V reads (codeword 1 of the V
+                                       word of array r holds the V of array r - 1),
                                        weight bank codewords, block list entries,
                                        per-array accumulator addresses beside drain
                                        reads, reads right after a write; single
                                        flips corrected and counted on corr_inc,
                                        double flips reported with source, half and
-                                       address, the report order when several
-                                       meet in one cycle, and a reset in
+                                       address, double errors on five ports in one
+                                       cycle (V, weight bank, block list,
+                                       accumulate and drain) each reported once,
+                                       one per cycle in the port order, and a
+                                       reset in
                                        mid-traffic followed by writes in its first
                                        cycle that are read back in the next
 dv/unit/xform                          V fill against a reference transform, padding
@@ -187,7 +190,12 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        filled with stale data; it adds a count
                                        fault in a guest word, a lane fault in a
                                        home word, a double error in a guest word
-                                       and a flip in the home and guest add
+                                       and a flip in the home and guest add, and
+                                       wrap drains whose home and guest lanes
+                                       are 2^30 or more in magnitude with one sign
+                                       per lane, so that many add past the int32
+                                       range, with no report and exact staging
+                                       words (DR-21)
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification; one failure in V fill
@@ -267,6 +275,10 @@ act_fill_rate                          Read beats in at least 90% of cycles whil
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job
+spad_two_dbe                           An activation word read by a V fill and an
+                                       accumulator word read by a drain, both with a
+                                       double error in the same cycle: OK, exact
+                                       output, one log entry for each, SUSPECT 0
 retry_third_failure                    One partial sum flipped in the last pass on
                                        each of three runs, writes outstanding:
                                        FAULT, SUSPECT names the array, three log
@@ -988,14 +1000,15 @@ sparse_reset                           A reset with a sparse job's reads in flig
 The dense figure of sparse_target is the job cycle count that dense_target
 prints on its first seed, which the Makefile passes as ``+DENSE_CYCLES``.
 sparse_target fails when the figure is missing. sparse_retry finds the sparse
-scratchpad's RAMs through VPI by depth and word width, and the guest V RAMs by
-the word ``guest`` in their path (``+GUEST_V=`` names another), so it depends
-on no instance name of the sparse scratchpad. It fails when no RAM of the
-shape is found. The double errors are placed once the first output burst has
-been accepted, when every block list and weight bank word of the single
-k-group is read again by every later pass. Word 0 of every guest V RAM is
-flipped once word 0 of the first has been written after that, so the array
-that next reads a guest word of cb 0 and tile 0 finds the error.
+scratchpad's RAMs through VPI by depth and word width (the V RAMs hold 32
+words of two 104-bit codewords, and ``+GUEST_V=`` can narrow them by a word
+of their path), so it depends on no instance name of the sparse scratchpad.
+It fails when no RAM of the shape is found. The double errors are placed once
+the first output burst has been accepted, when every block list and weight
+bank word of the single k-group is read again by every later pass. Bits 104
+and 105 of word 0 of every V RAM, in its guest codeword, are flipped once
+word 0 of the first has been written after that, so the array that next
+reads a guest word of cb 0 and tile 0 finds the error.
 
 3 Planned tests
 ===============

@@ -927,7 +927,9 @@ and a failure names the array that holds the word. M of position p is the
 home word of array p plus the guest word of array p + 1 (mod 16), added lane
 by lane modulo 2^32 in a stage of its own. The output check adds the two
 words' lane sums with its own adders, so a fault in either add fails the
-full-width check. The item enters the output transform two cycles later than
+full-width check. It takes 2^32 off its sum for every lane whose home and
+guest values add past 2^31 - 1, and puts 2^32 back for every lane that adds
+below -2^31, so the sum it checks is that of the wrapped lanes. The item enters the output transform two cycles later than
 in the dense build, and its parameter read comes 7 cycles after its home
 read. ``dr_cnt_expect`` is not used.
 
@@ -949,9 +951,14 @@ A double error in a read word raises ``sp_err_valid`` with the RAM's source
 code, the half and an address, in the cycle its data is returned. The address
 holds the bank or array in bits 31:24, the codeword within the word in bits
 23:16 and the word address in bits 15:0. When several ports see a double error
-in one cycle, the order is activation, V, weight, block list, accumulate port,
-drain port, staging write-out port and parameters, with the lowest bank or
-codeword first.
+in one cycle, every port reports, one per cycle, in the order activation, V,
+weight, weight bank, block list, accumulate port, drain port, staging
+write-out port and parameters. A port that loses the cycle holds its report,
+and held reports go out ahead of any new one, so a report comes at most 8
+cycles late. Several banks or codewords of one port in one cycle give one
+report, for the lowest bank and codeword, and a port that reports again while
+its report is held drops the newer one. Both name the same pass as the report
+that is kept.
 Double errors on the staging check port go only to ``stg_ck_rd_dbe``.
 ``corr_inc`` counts corrected codewords on every read port, 2 cycles after the
 data. A low activation bank enable returns the zero codeword, which decodes to
@@ -979,23 +986,27 @@ are ignored and their outputs are zero.
 ===================  ========================  ======================  ===========
 RAM                  Organization              Word (data + check)     Ports
 ===================  ========================  ======================  ===========
-V, home and guest    16 arrays x 2 halves x    96 + 8                  1RW per half
-                     32 words each
+V, home and guest    16 arrays x 2 halves x    2 x (96 + 8)            1RW per half
+                     32 words
 Weight bank          16 arrays x 256 words     2 rows, 2 x (96 + 8)    1RW
 Block list           16 arrays x 64 entries    12 + 6                  1RW
 Accumulator          as in the dense build     as in the dense build   1R1W per half
 ===================  ========================  ======================  ===========
 
 The V fill writes through ``vb_wr_*`` as in the dense build, at address
-``cb_local x 8 + slot`` with the slot below 4. The home RAM of array r takes
-the word of array r and its guest RAM the word of array r - 1 (modulo 16), both
-at ``{cb_local, slot}``. The ports added for the sparse build are listed below.
+``cb_local x 8 + slot`` with the slot below 4. The V word of array r holds the
+V of array r in codeword 0 (home, bits 103:0) and that of array r - 1 (modulo
+16) in codeword 1 (guest, bits 207:104), written together at ``{cb_local,
+slot}``. Each codeword has its own SECDED, and a read decodes the one it
+names. A half of 32 words of 208 bits is above the RAM wrapper's flop limit
+of 4,096 bits, so it maps to macros. The ports added for the sparse build are
+listed below.
 
 ==================  ====  ========================  ==========================================
 Port                Dir   Width                     Use
 ==================  ====  ========================  ==========================================
 ``svb_rd_en``       in    SK_NARR                   V read per array, half ``vb_rd_half``
-``svb_rd_guest``    in    SK_NARR                   Read the guest RAM instead of the home RAM
+``svb_rd_guest``    in    SK_NARR                   Read the guest codeword instead of the home one
 ``svb_rd_addr``     in    SK_NARR x SK_SVB_AW       ``{cb_local, slot}`` per array
 ``wb_wr_en``        in    SK_NARR                   Weight bank write per array
 ``wb_wr_addr``      in    SK_WB_AW                  Word address, shared

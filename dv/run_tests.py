@@ -73,6 +73,7 @@ SEEDS = {
     "sparse_format": [("quince", 449), ("medlar", 457)],
     "sparse_wfmt": [("damson", 461)],
     "sparse_target": [("larkspur", 463), ("foxglove", 467), ("campion", 479)],
+    "spad_two_dbe": [("ptarmigan", 509), ("dotterel", 521)],
     "sparse_retry": [("bramble", 487), ("briar", 491)],
     "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
 }

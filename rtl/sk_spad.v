@@ -254,15 +254,15 @@ module sk_spad #(
   // half). Codeword n of a word sits at [n x its width +: its width] as
   // {check, data}.
   //   g_act[b].u_bank.g_one_port.g_half[h].u_ram.mem   1 x 72 bits
-  //   g_vb[b].u_bank.g_one_port.g_half[h].u_ram.mem    1 x 104 bits
-  //   g_vb[b].g_sparse.u_guest.g_one_port.g_half[h].u_ram.mem
-  //                                                    1 x 104 bits, sparse
+  //   g_vb[b].u_bank.g_one_port.g_half[h].u_ram.mem    1 x 104 bits, dense
+  //                                                    2 x 104 bits, sparse
   //   u_wt.g_one_port.g_half[h].u_ram.mem              9 x 72 bits
   //   u_par.g_one_port.g_half[h].u_ram.mem             8 x 78 bits
   //   g_acc[b].u_bank.g_two_port.g_half[h].u_ram.mem   9 x 39 + 14 bits
   //   u_stg.g_one_port.g_half[h].u_ram.mem             4 x 72 bits
   //   g_sparse.u_sparse.g_array[b].u_wb and u_bl       in sk_spad_sparse
-  // In the sparse build g_vb[b].u_bank is the home RAM of 32 words.
+  // In the sparse build g_vb[b].u_bank holds 32 words, home V in codeword 0
+  // and guest V in codeword 1.
 
   // =========================================================================
   // Activation banks
@@ -329,80 +329,67 @@ module sk_spad #(
   // =========================================================================
   // V buffer
   // =========================================================================
-  // The sparse build gives each array a home RAM (u_bank) and a guest RAM
-  // per half, both addressed {cb_local, slot}. The guest RAM of array b
-  // holds the V of position b - 1, written in the same cycle as its home.
+  // In the sparse build a word of array b holds two codewords, its home V
+  // (codeword 0) and the guest V of position b - 1 (codeword 1), addressed
+  // {cb_local, slot}. Both come from one window and are written together.
+  // The fill and the walk never share a half, so a walk read never waits on
+  // a write.
   wire [SK_NARR-1:0] vb_dec_dbe;
   wire [SK_NARR-1:0] vb_dec_half;
   wire [SK_NARR*SK_VB_AW-1:0] vb_dec_addr;
   wire [SK_NARR-1:0] vb_sbe;
 
+  localparam integer VB_WORD_CODES = (SPARSE != 0) ? 2 : 1;
+
   generate
     for (b = 0; b < SK_NARR; b = b + 1) begin : g_vb
-      wire [   2*VB_CW-1:0] code;
-      wire [   2*VB_CW-1:0] home_code;
-      wire [VB_BANK_AW-1:0] wr_addr;
-      wire [           1:0] home_rd_en;
-      wire                  port_rd_en;
-      wire [VB_BANK_AW-1:0] port_rd_addr;
-      wire [VB_BANK_AW-1:0] port_dec_addr;
-      wire                  port_dbe_unused;
+      wire [VB_WORD_CODES*SK_VB_DW-1:0] wr_data;
+      wire [ 2*VB_WORD_CODES*VB_CW-1:0] word_code;
+      wire [               2*VB_CW-1:0] code;
+      wire [            VB_BANK_AW-1:0] wr_addr;
+      wire [                       1:0] bank_rd_en;
+      wire                              port_rd_en;
+      wire [            VB_BANK_AW-1:0] port_rd_addr;
+      wire [            VB_BANK_AW-1:0] port_dec_addr;
+      wire                              port_dbe_unused;
 
       if (SPARSE != 0) begin : g_sparse
         localparam integer GUEST = (b + SK_NARR - 1) % SK_NARR;
 
-        wire [2*VB_CW-1:0] guest_code;
-        wire [        1:0] half_rd = {vb_rd_half, ~vb_rd_half};
-        wire               wr_slot_high_unused = vb_wr_addr[2];
-        reg                guest_d1_reg;
+        wire wr_slot_high_unused = vb_wr_addr[2];
+        reg  guest_d1_reg;
 
-        assign wr_addr      = {vb_wr_addr[SK_VB_AW-1:3], vb_wr_addr[1:0]};
-        assign home_rd_en   = {2{svb_rd_en[b] & ~svb_rd_guest[b]}} & half_rd;
-        assign port_rd_en   = svb_rd_en[b];
+        assign wr_addr = {vb_wr_addr[SK_VB_AW-1:3], vb_wr_addr[1:0]};
+        assign wr_data = {vb_wr_data[GUEST*SK_VB_DW+:SK_VB_DW], vb_wr_data[b*SK_VB_DW+:SK_VB_DW]};
+        assign bank_rd_en = {svb_rd_en[b] & vb_rd_half, svb_rd_en[b] & ~vb_rd_half};
+        assign port_rd_en = svb_rd_en[b];
         assign port_rd_addr = svb_rd_addr[b*SK_SVB_AW+:SK_SVB_AW];
-
-        sk_spad_bank #(
-            .LANES   (1),
-            .LANE_DW (SK_VB_DW),
-            .TAIL_DW (0),
-            .DW      (SK_VB_DW),
-            .CW      (VB_CW),
-            .AW      (VB_BANK_AW),
-            .DEPTH   (VB_BANK_DEPTH),
-            .TWO_PORT(0)
-        ) u_guest (
-            .clk    (clk),
-            .rst    (rst),
-            .wr_en  (vb_wr_en),
-            .wr_half(vb_wr_half),
-            .wr_addr(wr_addr),
-            .wr_data(vb_wr_data[GUEST*SK_VB_DW+:SK_VB_DW]),
-            .rd_en  ({2{svb_rd_en[b] & svb_rd_guest[b]}} & half_rd),
-            .rd_addr({2{port_rd_addr}}),
-            .rd_code(guest_code)
-        );
 
         always @(posedge clk) begin
           if (svb_rd_en[b]) guest_d1_reg <= svb_rd_guest[b];
         end
 
-        assign code = guest_d1_reg ? guest_code : home_code;
+        // Codeword select, in the decode cycle
+        assign code = guest_d1_reg ?
+            {word_code[3*VB_CW+:VB_CW], word_code[VB_CW+:VB_CW]} :
+            {word_code[2*VB_CW+:VB_CW], word_code[0+:VB_CW]};
         assign vb_dec_addr[b*SK_VB_AW+:SK_VB_AW] = {guest_d1_reg, port_dec_addr};
       end else begin : g_dense
         assign wr_addr                           = vb_wr_addr;
-        assign home_rd_en                        = {vb_rd_en & vb_rd_half, vb_rd_en & ~vb_rd_half};
+        assign wr_data                           = vb_wr_data[b*SK_VB_DW+:SK_VB_DW];
+        assign bank_rd_en                        = {vb_rd_en & vb_rd_half, vb_rd_en & ~vb_rd_half};
         assign port_rd_en                        = vb_rd_en;
         assign port_rd_addr                      = vb_rd_addr;
-        assign code                              = home_code;
+        assign code                              = word_code;
         assign vb_dec_addr[b*SK_VB_AW+:SK_VB_AW] = port_dec_addr;
       end
 
       sk_spad_bank #(
-          .LANES   (1),
+          .LANES   (VB_WORD_CODES),
           .LANE_DW (SK_VB_DW),
           .TAIL_DW (0),
-          .DW      (SK_VB_DW),
-          .CW      (VB_CW),
+          .DW      (VB_WORD_CODES * SK_VB_DW),
+          .CW      (VB_WORD_CODES * VB_CW),
           .AW      (VB_BANK_AW),
           .DEPTH   (VB_BANK_DEPTH),
           .TWO_PORT(0)
@@ -412,10 +399,10 @@ module sk_spad #(
           .wr_en  (vb_wr_en),
           .wr_half(vb_wr_half),
           .wr_addr(wr_addr),
-          .wr_data(vb_wr_data[b*SK_VB_DW+:SK_VB_DW]),
-          .rd_en  (home_rd_en),
+          .wr_data(wr_data),
+          .rd_en  (bank_rd_en),
           .rd_addr({2{port_rd_addr}}),
-          .rd_code(home_code)
+          .rd_code(word_code)
       );
 
       sk_spad_port #(
@@ -854,10 +841,12 @@ module sk_spad #(
   // =========================================================================
   // Double error report
   // =========================================================================
-  // Sources in priority order: activation, V, weight, block list, accumulate
-  // port, drain port, staging write-out port, parameters. The address word
-  // holds the bank or array in bits 31:24, the codeword in bits 23:16 and the
-  // word address below. A sparse V address is {guest, cb_local, slot}.
+  // Ports in priority order: activation, V, weight, weight bank, block list,
+  // accumulate port, drain port, staging write-out port, parameters. The
+  // address word holds the bank or array in bits 31:24, the codeword in bits
+  // 23:16 and the word address below. A sparse V address is {guest,
+  // cb_local, slot}. Several banks of one port in one cycle give one report,
+  // for the lowest bank.
   reg [3:0] act_first;
   reg [3:0] vb_first;
   reg [3:0] wt_first;
@@ -897,72 +886,149 @@ module sk_spad #(
     bl_first = first_set(bl_dec_dbe);
   end
 
-  reg                err_valid_next;
-  reg [SK_SRC_W-1:0] err_src_next;
-  reg                err_half_next;
-  reg [         7:0] err_bank_next;
-  reg [         7:0] err_code_next;
-  reg [        15:0] err_word_next;
+  // Report of each port this cycle
+  localparam integer ERR_PORTS = 9;
+  localparam integer PORT_ACT = 0;
+  localparam integer PORT_V = 1;
+  localparam integer PORT_WT = 2;
+  localparam integer PORT_WB = 3;
+  localparam integer PORT_LIST = 4;
+  localparam integer PORT_ACC = 5;
+  localparam integer PORT_DRAIN = 6;
+  localparam integer PORT_STG = 7;
+  localparam integer PORT_PAR = 8;
+
+  reg [   ERR_PORTS-1:0] port_dbe;
+  reg [   ERR_PORTS-1:0] port_half;
+  reg [ERR_PORTS*32-1:0] port_addr;
 
   always @* begin
-    err_valid_next = 1'b1;
+    port_dbe = {
+      |par_dec_dbe,
+      |stg_dec_dbe,
+      |dacc_any,
+      |acc_any,
+      |bl_dec_dbe,
+      |wb_any,
+      |wt_dec_dbe,
+      |vb_dec_dbe,
+      |act_dec_dbe
+    };
+    port_half = {
+      par_dec_half,
+      stg_dec_half,
+      dacc_dec_half[dacc_first],
+      acc_dec_half[acc_first],
+      1'b0,
+      1'b0,
+      wt_dec_half,
+      vb_dec_half[vb_first],
+      act_dec_half[act_first]
+    };
+    port_addr[PORT_ACT*32+:32] = {
+      4'd0, act_first, 8'd0, {(16 - SK_ACT_AW) {1'b0}}, act_dec_addr[act_first*SK_ACT_AW+:SK_ACT_AW]
+    };
+    port_addr[PORT_V*32+:32] = {
+      4'd0, vb_first, 8'd0, {(16 - SK_VB_AW) {1'b0}}, vb_dec_addr[vb_first*SK_VB_AW+:SK_VB_AW]
+    };
+    port_addr[PORT_WT*32+:32] = {8'd0, 4'd0, wt_first, {(16 - SK_WT_AW) {1'b0}}, wt_dec_addr};
+    port_addr[PORT_WB*32+:32] = {
+      4'd0,
+      wb_first,
+      7'd0,
+      ~wb_dec_dbe[wb_first*2],
+      {(16 - SK_WB_AW) {1'b0}},
+      wb_dec_addr[wb_first*SK_WB_AW+:SK_WB_AW]
+    };
+    port_addr[PORT_LIST*32+:32] = {
+      4'd0, bl_first, 8'd0, {(16 - SK_BL_AW) {1'b0}}, bl_dec_addr[bl_first*SK_BL_AW+:SK_BL_AW]
+    };
+    port_addr[PORT_ACC*32+:32] = {
+      4'd0,
+      acc_first,
+      4'd0,
+      acc_lane[acc_first*4+:4],
+      {(16 - SK_ACCB_AW) {1'b0}},
+      acc_dec_addr[acc_first*SK_ACCB_AW+:SK_ACCB_AW]
+    };
+    port_addr[PORT_DRAIN*32+:32] = {
+      4'd0,
+      dacc_first,
+      4'd0,
+      dacc_lane[dacc_first*4+:4],
+      {(16 - SK_ACCB_AW) {1'b0}},
+      dacc_dec_addr[dacc_first*SK_ACCB_AW+:SK_ACCB_AW]
+    };
+    port_addr[PORT_STG*32+:32] = {8'd0, 4'd0, stg_first, {(16 - SK_STG_AW) {1'b0}}, stg_dec_addr};
+    port_addr[PORT_PAR*32+:32] = {8'd0, 4'd0, par_first, {(16 - SK_PAR_AW) {1'b0}}, par_dec_addr};
+  end
+
+  function [SK_SRC_W-1:0] port_src;
+    input integer port;
+    begin
+      case (port)
+        PORT_ACT:             port_src = SK_SRC_ACT_RAM;
+        PORT_V:               port_src = SK_SRC_V_RAM;
+        PORT_WT, PORT_WB:     port_src = SK_SRC_WT_RAM;
+        PORT_LIST:            port_src = SK_SRC_LIST_RAM;
+        PORT_ACC, PORT_DRAIN: port_src = SK_SRC_ACC_RAM;
+        PORT_STG:             port_src = SK_SRC_STG_RAM;
+        default:              port_src = SK_SRC_PAR_RAM;
+      endcase
+    end
+  endfunction
+
+  // Ports that lose a cycle hold their report, one per port, and every held
+  // report goes out before any new one, so a report waits at most eight
+  // cycles. A port that reports again while its report still waits loses
+  // the newer one, which names the same pass.
+  reg  [   ERR_PORTS-1:0] held_valid_reg;
+  reg  [   ERR_PORTS-1:0] held_half_reg;
+  reg  [ERR_PORTS*32-1:0] held_addr_reg;
+
+  wire                    held_any = |held_valid_reg;
+  wire [   ERR_PORTS-1:0] err_ready = held_any ? held_valid_reg : port_dbe;
+  reg  [   ERR_PORTS-1:0] err_grant;
+  reg                     err_valid_next;
+  reg  [    SK_SRC_W-1:0] err_src_next;
+  reg                     err_half_next;
+  reg  [            31:0] err_addr_next;
+
+  always @* begin : p_err_select
+    integer port;
+    err_grant      = {ERR_PORTS{1'b0}};
+    err_valid_next = 1'b0;
     err_src_next   = SK_SRC_PAR_RAM;
-    err_half_next  = par_dec_half;
-    err_bank_next  = 8'd0;
-    err_code_next  = {4'd0, par_first};
-    err_word_next  = {{(16 - SK_PAR_AW) {1'b0}}, par_dec_addr};
-    if (|act_dec_dbe) begin
-      err_src_next  = SK_SRC_ACT_RAM;
-      err_half_next = act_dec_half[act_first];
-      err_bank_next = {4'd0, act_first};
-      err_code_next = 8'd0;
-      err_word_next = {{(16 - SK_ACT_AW) {1'b0}}, act_dec_addr[act_first*SK_ACT_AW+:SK_ACT_AW]};
-    end else if (|vb_dec_dbe) begin
-      err_src_next  = SK_SRC_V_RAM;
-      err_half_next = vb_dec_half[vb_first];
-      err_bank_next = {4'd0, vb_first};
-      err_code_next = 8'd0;
-      err_word_next = {{(16 - SK_VB_AW) {1'b0}}, vb_dec_addr[vb_first*SK_VB_AW+:SK_VB_AW]};
-    end else if (|wt_dec_dbe) begin
-      err_src_next  = SK_SRC_WT_RAM;
-      err_half_next = wt_dec_half;
-      err_bank_next = 8'd0;
-      err_code_next = {4'd0, wt_first};
-      err_word_next = {{(16 - SK_WT_AW) {1'b0}}, wt_dec_addr};
-    end else if (|wb_any) begin
-      err_src_next  = SK_SRC_WT_RAM;
-      err_half_next = 1'b0;
-      err_bank_next = {4'd0, wb_first};
-      err_code_next = {7'd0, ~wb_dec_dbe[wb_first*2]};
-      err_word_next = {{(16 - SK_WB_AW) {1'b0}}, wb_dec_addr[wb_first*SK_WB_AW+:SK_WB_AW]};
-    end else if (|bl_dec_dbe) begin
-      err_src_next  = SK_SRC_LIST_RAM;
-      err_half_next = 1'b0;
-      err_bank_next = {4'd0, bl_first};
-      err_code_next = 8'd0;
-      err_word_next = {{(16 - SK_BL_AW) {1'b0}}, bl_dec_addr[bl_first*SK_BL_AW+:SK_BL_AW]};
-    end else if (|acc_any) begin
-      err_src_next  = SK_SRC_ACC_RAM;
-      err_half_next = acc_dec_half[acc_first];
-      err_bank_next = {4'd0, acc_first};
-      err_code_next = {4'd0, acc_lane[acc_first*4+:4]};
-      err_word_next = {{(16 - SK_ACCB_AW) {1'b0}}, acc_dec_addr[acc_first*SK_ACCB_AW+:SK_ACCB_AW]};
-    end else if (|dacc_any) begin
-      err_src_next = SK_SRC_ACC_RAM;
-      err_half_next = dacc_dec_half[dacc_first];
-      err_bank_next = {4'd0, dacc_first};
-      err_code_next = {4'd0, dacc_lane[dacc_first*4+:4]};
-      err_word_next = {
-        {(16 - SK_ACCB_AW) {1'b0}}, dacc_dec_addr[dacc_first*SK_ACCB_AW+:SK_ACCB_AW]
-      };
-    end else if (|stg_dec_dbe) begin
-      err_src_next  = SK_SRC_STG_RAM;
-      err_half_next = stg_dec_half;
-      err_bank_next = 8'd0;
-      err_code_next = {4'd0, stg_first};
-      err_word_next = {{(16 - SK_STG_AW) {1'b0}}, stg_dec_addr};
-    end else if (!(|par_dec_dbe)) begin
-      err_valid_next = 1'b0;
+    err_half_next  = 1'b0;
+    err_addr_next  = 32'd0;
+    for (port = ERR_PORTS - 1; port >= 0; port = port - 1) begin
+      if (err_ready[port]) begin
+        err_grant       = {ERR_PORTS{1'b0}};
+        err_grant[port] = 1'b1;
+        err_valid_next  = 1'b1;
+        err_src_next    = port_src(port);
+        err_half_next   = held_any ? held_half_reg[port] : port_half[port];
+        err_addr_next   = held_any ? held_addr_reg[port*32+:32] : port_addr[port*32+:32];
+      end
+    end
+  end
+
+  wire [ERR_PORTS-1:0] held_sent = held_any ? err_grant : {ERR_PORTS{1'b0}};
+  wire [ERR_PORTS-1:0] new_sent = held_any ? {ERR_PORTS{1'b0}} : err_grant;
+  wire [ERR_PORTS-1:0] held_load = port_dbe & ~new_sent & (~held_valid_reg | held_sent);
+
+  always @(posedge clk) begin
+    if (rst) held_valid_reg <= {ERR_PORTS{1'b0}};
+    else held_valid_reg <= (held_valid_reg & ~held_sent) | held_load;
+  end
+
+  always @(posedge clk) begin : p_held
+    integer port;
+    for (port = 0; port < ERR_PORTS; port = port + 1) begin
+      if (held_load[port]) begin
+        held_half_reg[port] <= port_half[port];
+        held_addr_reg[port*32+:32] <= port_addr[port*32+:32];
+      end
     end
   end
 
@@ -980,7 +1046,7 @@ module sk_spad #(
     if (err_valid_next) begin
       err_src_reg  <= err_src_next;
       err_half_reg <= err_half_next;
-      err_addr_reg <= {err_bank_next, err_code_next, err_word_next};
+      err_addr_reg <= err_addr_next;
     end
   end
 

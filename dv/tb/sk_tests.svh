@@ -35,6 +35,7 @@ class sk_tests;
         if (!found) detect_tests(name, found);
         if (!found) hang_tests(name, found);
         if (!found) sparse_tests(name, found);
+        if (!found) spad_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_campaign::dispatch(env, name, found);
         if (!found) sk_tests_layers::dispatch(this, name, found);
@@ -50,6 +51,7 @@ class sk_tests;
   `include "sk_tests_detect.svh"
   `include "sk_tests_hang.svh"
   `include "sk_tests_sparse.svh"
+  `include "sk_tests_spad.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps

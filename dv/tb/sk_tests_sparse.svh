@@ -524,8 +524,9 @@
   // a double error in a block list word, in a weight bank word and in a guest
   // V word, and a partial-sum flip in an array. The sparse RAMs are found
   // through VPI by shape (list 64 words of 18 bits per array, bank 256 words
-  // of two 104-bit codewords, V 32 words of 104 bits with "guest" in the
-  // path or in +GUEST_V), so the test names no scratchpad instance.
+  // of two 104-bit codewords, V 32 words of two 104-bit codewords, home then
+  // guest, narrowed by a path match in +GUEST_V), so the test names no
+  // scratchpad instance.
   function void sparse_rams(int unsigned depth, int unsigned width, int unsigned other_width,
                             string match, output int found[$]);
     int count = sk_ram_scan("sk_tb_top.u_dut.u_spad");
@@ -541,12 +542,12 @@
     end
   endfunction
 
-  // Flips bits 0 and 1 of word 0 of the RAMs once the first output burst is
-  // accepted, or, with on_write, once word 0 of the first RAM is next written
-  // after that
+  // Flips bits first and first + 1 of word 0 of the RAMs once the first
+  // output burst is accepted, or, with on_write, once word 0 of the first RAM
+  // is next written after that
   bit sparse_stop;
 
-  task sparse_ram_flip(int rams[$], bit on_write);
+  task sparse_ram_flip(int rams[$], bit on_write, int first);
     longint unsigned bursts = env.mem.aw_count;
     int              read;
     int              write;
@@ -564,10 +565,10 @@
     @(negedge env.sys.clk);
     if (sparse_stop) return;
     foreach (rams[i]) begin
-      void'(sk_ram_flip(rams[i], 0, 0));
-      void'(sk_ram_flip(rams[i], 0, 1));
-      sk_report::note($sformatf("fault: flipped bits 0 and 1 of word 0 of %s at cycle %0d",
-                                sk_ram_path(rams[i]), env.sys.cycle));
+      void'(sk_ram_flip(rams[i], 0, first));
+      void'(sk_ram_flip(rams[i], 0, first + 1));
+      sk_report::note($sformatf("fault: flipped bits %0d and %0d of word 0 of %s at cycle %0d",
+                                first, first + 1, sk_ram_path(rams[i]), env.sys.cycle));
     end
   endtask
 
@@ -575,7 +576,7 @@
     string       names  [4] = '{"list_word", "bank_word", "guest_v_word", "lane_flip"};
     int unsigned sources[4] = '{SparseSourceListRam, SparseSourceWeightRam, SparseSourceVRam, 5};
     int unsigned kinds  [4] = '{SparseKindRam, SparseKindRam, SparseKindRam, SparseKindLane};
-    string       guest_match = "guest";
+    string       guest_match = "";
     sk_fault     fault = new(env.sys);
     bit          listed = 0;
 
@@ -610,7 +611,7 @@
       case (i)
         0: sparse_rams(64, 18, 16 * 18, "", rams);
         1: sparse_rams(256, 208, 104, "", rams);
-        2: sparse_rams(32, 104, 104, guest_match, rams);
+        2: sparse_rams(32, 208, 208, guest_match, rams);
         default: ;
       endcase
       if (i < 3 && rams.size() == 0) begin
@@ -630,7 +631,7 @@
       fork
         begin
           if (i < 3) begin
-            sparse_ram_flip(rams, i == 2);
+            sparse_ram_flip(rams, i == 2, (i == 2) ? 104 : 0);
           end else begin
             sk_fault_site site = sk_fault::pe_reg(SK_SITE_PE_PSUM, 5, 3, 4, bits);
             bit           done;

@@ -218,10 +218,12 @@ module sk_spad_chk #(
   // =========================================================================
   // Reports
   // =========================================================================
-  // Double errors come only with read data, two cycles after the request
+  // Double errors come only with read data, two cycles after the request,
+  // or up to eight cycles later when other ports report in the same cycle
   logic [1:0] any_read_pipe;
   logic [1:0] ck_read_pipe;
   logic [1:0] corr_read_pipe;
+  logic [7:0] late_read_pipe;
 
   wire any_read = |act_rd_en | vb_rd_en | wt_rd_en | par_rd_en | acc_rd_en | dacc_rd_en | stg_rd_en |
       ((SPARSE != 0) && (|{svb_rd_en, wb_rd_en, bl_rd_en, sacc_rd_en}));
@@ -231,15 +233,24 @@ module sk_spad_chk #(
       any_read_pipe  <= 2'b00;
       ck_read_pipe   <= 2'b00;
       corr_read_pipe <= 2'b00;
+      late_read_pipe <= 8'd0;
     end else begin
       any_read_pipe  <= {any_read_pipe[0], any_read};
+      late_read_pipe <= {late_read_pipe[6:0], any_read_pipe[1]};
       ck_read_pipe   <= {ck_read_pipe[0], stg_ck_rd_en};
       corr_read_pipe <= {corr_read_pipe[0], any_read_pipe[1] | ck_read_pipe[1]};
     end
   end
 
   a_err_with_data :
-  assert property (@(posedge clk) disable iff (rst) sp_err_valid |-> any_read_pipe[1]);
+  assert property (@(posedge clk) disable iff (rst) sp_err_valid |-> any_read_pipe[1] ||
+      |late_read_pipe[7:0]);
+
+  // A report that waits is sent ahead of any new one, so two reports can
+  // come in a row only while a port holds one
+  a_err_held :
+  assert property (@(posedge clk) disable iff (rst) sp_err_valid && !any_read_pipe[1] |->
+      $past(sp_err_valid));
 
   a_ck_dbe_with_read :
   assert property (@(posedge clk) disable iff (rst) stg_ck_rd_dbe |-> ck_read_pipe[1]);

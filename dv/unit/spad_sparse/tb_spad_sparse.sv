@@ -282,13 +282,12 @@ module tb_spad_sparse;
           if (flip_half == 0)
             dut.g_vb[a].u_bank.g_one_port.g_half[0].u_ram.mem[flip_addr][flip_bit] ^= 1'b1;
           else dut.g_vb[a].u_bank.g_one_port.g_half[1].u_ram.mem[flip_addr][flip_bit] ^= 1'b1;
+          // guest V is codeword 1 of the same word
           KIND_V_GUEST:
           if (flip_half == 0)
-            dut.g_vb[a].g_sparse.u_guest.g_one_port.g_half[0].u_ram.mem[flip_addr][flip_bit] ^=
-                1'b1;
+            dut.g_vb[a].u_bank.g_one_port.g_half[0].u_ram.mem[flip_addr][VB_CW+flip_bit] ^= 1'b1;
           else
-            dut.g_vb[a].g_sparse.u_guest.g_one_port.g_half[1].u_ram.mem[flip_addr][flip_bit] ^=
-                1'b1;
+            dut.g_vb[a].u_bank.g_one_port.g_half[1].u_ram.mem[flip_addr][VB_CW+flip_bit] ^= 1'b1;
           KIND_WB:
           dut.g_sparse.u_sparse.g_array[a].u_wb.g_one_port.g_half[0].u_ram.mem[flip_addr][flip_bit] ^=
               1'b1;
@@ -855,20 +854,44 @@ module tb_spad_sparse;
     end
   endtask
 
-  // Double errors met in one cycle: V, weight, list, accumulate, drain, the
-  // lowest array and codeword first
+  // Double errors of five ports met in one cycle: every port is reported,
+  // one per cycle, in the order V, weight, list, accumulate, drain, and the
+  // lowest array and codeword of a port stand for it
   task automatic priority_case();
     int addr_wb;
     int addr_bl;
     int addr_acc;
-    int step;
+    int addr_drain = -1;
+    int drain_half = 0;
+    logic [SK_SRC_W-1:0] sources[5];
+    logic [31:0] addresses[5];
+    bit halves[5];
     do
       addr_wb = $urandom_range(WB_WORDS - 1);
     while (!wb_known[3][addr_wb] || !wb_known[9][addr_wb]);
     do
       addr_bl = $urandom_range(BL_WORDS - 1);
     while (!bl_known[2][addr_bl] || !bl_known[6][addr_bl]);
-    do addr_acc = $urandom_range(ACC_WORDS - 1); while (!acc_known[1][0][addr_acc]);
+
+    // a drain word held by every array, and an accumulate word in the other half
+    for (int half = 0; half < 2 && addr_drain < 0; half++) begin
+      for (int addr = 0; addr < ACC_WORDS && addr_drain < 0; addr++) begin
+        bit all_known = 1;
+        for (int a = 0; a < SK_NARR; a++) all_known &= acc_known[a][half][addr];
+        if (all_known) begin
+          addr_drain = addr;
+          drain_half = half;
+        end
+      end
+    end
+    if (addr_drain < 0) begin
+      failed++;
+      $display("FAIL no accumulator word known in every array for the drain port");
+      return;
+    end
+    do
+      addr_acc = $urandom_range(ACC_WORDS - 1);
+    while (!acc_known[1][1-drain_half][addr_acc]);
 
     @(negedge clk);
     idle();
@@ -882,61 +905,55 @@ module tb_spad_sparse;
     flip(KIND_BL, 6, 0, addr_bl, 4);
     flip(KIND_BL, 2, 0, addr_bl, 1);
     flip(KIND_BL, 2, 0, addr_bl, 9);
-    flip(KIND_ACC, 1, 0, addr_acc, SK_ACC_LANE_CW * 4 + 3);
-    flip(KIND_ACC, 1, 0, addr_acc, SK_ACC_LANE_CW * 4 + 30);
+    flip(KIND_ACC, 1, 1 - drain_half, addr_acc, SK_ACC_LANE_CW * 4 + 3);
+    flip(KIND_ACC, 1, 1 - drain_half, addr_acc, SK_ACC_LANE_CW * 4 + 30);
+    flip(KIND_ACC, 5, drain_half, addr_drain, SK_ACC_LANE_CW * 2 + 6);
+    flip(KIND_ACC, 5, drain_half, addr_drain, SK_ACC_LANE_CW * 2 + 21);
 
-    for (step = 0; step < 4; step++) begin
-      @(negedge clk);
-      idle();
-      acc_rd_half = 1'b0;
-      sacc_rd_en[1] = 1'b1;
-      sacc_rd_addr[1*SK_ACCB_AW+:SK_ACCB_AW] = SK_ACCB_AW'(addr_acc);
-      if (step < 3) begin
-        bl_rd_en[2] = 1'b1;
-        bl_rd_en[6] = 1'b1;
-        bl_rd_addr[2*SK_BL_AW+:SK_BL_AW] = SK_BL_AW'(addr_bl);
-        bl_rd_addr[6*SK_BL_AW+:SK_BL_AW] = SK_BL_AW'(addr_bl);
-      end
-      if (step < 2) begin
-        wb_rd_en[3] = 1'b1;
-        wb_rd_en[9] = 1'b1;
-        wb_rd_addr[3*SK_WB_AW+:SK_WB_AW] = SK_WB_AW'(addr_wb);
-        wb_rd_addr[9*SK_WB_AW+:SK_WB_AW] = SK_WB_AW'(addr_wb);
-      end
-      if (step < 1) begin
-        vb_rd_half = 1'b1;
-        svb_rd_en[7] = 1'b1;
-        svb_rd_guest[7] = 1'b1;
-        svb_rd_addr[7*SK_SVB_AW+:SK_SVB_AW] = SK_SVB_AW'(5);
-      end
-      @(negedge clk);
-      idle();
-      @(negedge clk);
-      expect_equal("priority valid", 512'(sp_err_valid), 512'(1));
-      case (step)
-        0: begin
-          expect_equal("priority V source", 512'(sp_err_src), 512'(SK_SRC_V_RAM));
-          expect_equal("priority V address", 512'(sp_err_addr), 512'({8'd7, 8'd0, 16'(5 + 32)}));
-        end
-        1: begin
-          expect_equal("priority weight source", 512'(sp_err_src), 512'(SK_SRC_WT_RAM));
-          expect_equal("priority weight address", 512'(sp_err_addr), 512'({8'd3, 8'd1, 16'(addr_wb)
-                       }));
-        end
-        2: begin
-          expect_equal("priority list source", 512'(sp_err_src), 512'(SK_SRC_LIST_RAM));
-          expect_equal("priority list address", 512'(sp_err_addr), 512'({8'd2, 8'd0, 16'(addr_bl)
-                       }));
-        end
-        default: begin
-          expect_equal("priority accumulator source", 512'(sp_err_src), 512'(SK_SRC_ACC_RAM));
-          expect_equal("priority accumulator address", 512'(sp_err_addr), 512'({
-                       8'd1, 8'd4, 16'(addr_acc)}));
-        end
-      endcase
-    end
+    sources = '{SK_SRC_V_RAM, SK_SRC_WT_RAM, SK_SRC_LIST_RAM, SK_SRC_ACC_RAM, SK_SRC_ACC_RAM};
+    addresses = '{
+        {8'd7, 8'd0, 16'(5 + 32)},
+        {8'd3, 8'd1, 16'(addr_wb)},
+        {8'd2, 8'd0, 16'(addr_bl)},
+        {8'd1, 8'd4, 16'(addr_acc)},
+        {8'd5, 8'd2, 16'(addr_drain)}
+    };
+    halves = '{1'b1, 1'b0, 1'b0, 1'(1 - drain_half), 1'(drain_half)};
 
     @(negedge clk);
+    idle();
+    vb_rd_half = 1'b1;
+    svb_rd_en[7] = 1'b1;
+    svb_rd_guest[7] = 1'b1;
+    svb_rd_addr[7*SK_SVB_AW+:SK_SVB_AW] = SK_SVB_AW'(5);
+    wb_rd_en[3] = 1'b1;
+    wb_rd_en[9] = 1'b1;
+    wb_rd_addr[3*SK_WB_AW+:SK_WB_AW] = SK_WB_AW'(addr_wb);
+    wb_rd_addr[9*SK_WB_AW+:SK_WB_AW] = SK_WB_AW'(addr_wb);
+    bl_rd_en[2] = 1'b1;
+    bl_rd_en[6] = 1'b1;
+    bl_rd_addr[2*SK_BL_AW+:SK_BL_AW] = SK_BL_AW'(addr_bl);
+    bl_rd_addr[6*SK_BL_AW+:SK_BL_AW] = SK_BL_AW'(addr_bl);
+    acc_rd_half = 1'(1 - drain_half);
+    sacc_rd_en[1] = 1'b1;
+    sacc_rd_addr[1*SK_ACCB_AW+:SK_ACCB_AW] = SK_ACCB_AW'(addr_acc);
+    dacc_rd_en = 1'b1;
+    dacc_rd_half = 1'(drain_half);
+    dacc_rd_addr = SK_ACCB_AW'(addr_drain);
+    @(negedge clk);
+    idle();
+
+    for (int step = 0; step < 5; step++) begin
+      @(negedge clk);
+      expect_equal($sformatf("report %0d valid", step), 512'(sp_err_valid), 512'(1));
+      expect_equal($sformatf("report %0d source", step), 512'(sp_err_src), 512'(sources[step]));
+      expect_equal($sformatf("report %0d half", step), 512'(sp_err_half), 512'(halves[step]));
+      expect_equal($sformatf("report %0d address", step), 512'(sp_err_addr),
+                   512'(addresses[step]));
+    end
+    @(negedge clk);
+    expect_equal("no report after the five", 512'(sp_err_valid), 512'(0));
+
     flip(KIND_V_GUEST, 7, 1, 5, 3);
     flip(KIND_V_GUEST, 7, 1, 5, 40);
     flip(KIND_WB, 9, 0, addr_wb, 2);
@@ -947,8 +964,10 @@ module tb_spad_sparse;
     flip(KIND_BL, 6, 0, addr_bl, 4);
     flip(KIND_BL, 2, 0, addr_bl, 1);
     flip(KIND_BL, 2, 0, addr_bl, 9);
-    flip(KIND_ACC, 1, 0, addr_acc, SK_ACC_LANE_CW * 4 + 3);
-    flip(KIND_ACC, 1, 0, addr_acc, SK_ACC_LANE_CW * 4 + 30);
+    flip(KIND_ACC, 1, 1 - drain_half, addr_acc, SK_ACC_LANE_CW * 4 + 3);
+    flip(KIND_ACC, 1, 1 - drain_half, addr_acc, SK_ACC_LANE_CW * 4 + 30);
+    flip(KIND_ACC, 5, drain_half, addr_drain, SK_ACC_LANE_CW * 2 + 6);
+    flip(KIND_ACC, 5, drain_half, addr_drain, SK_ACC_LANE_CW * 2 + 21);
   endtask
 
   // Corrections on several new ports in one cycle add up
