@@ -46,11 +46,12 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               rate_c256 rate_c512 rate_c2048 \
               stride_limits vfill_ready_hold flip_no_hang flip_completion \
               conv1_random conv1_clean conv1_limits conv1_retry conv1_rate \
-              fault_campaign conv1_campaign sparse_wfmt
+              fault_campaign conv1_campaign sparse_wfmt \
+              state_flips act_refetch_deep
 
 # Top-level tests of the sparse build
 TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
-                    sparse_format sparse_retry sparse_reset sparse_target
+                    sparse_format sparse_retry sparse_reset sparse_target state_flips
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse formal clean
 

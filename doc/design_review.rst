@@ -135,13 +135,19 @@ The findings are listed below.
      - Double error in the activation RAM on the target layer. Refetching the
        whole region or k-group costs far more than a tile.
      - Medium
-     - Refetch in place only the failing tile's 4x4 patch for that cb, or the
-       failing (kb, cb) weight block.
+     - Refetch in place only the failing tile's 4x4 patch, or the failing
+       (kb, cb) weight block. The activation refetch reads the patch's 16
+       pixels with every channel, not one cb, because the DMA writes the
+       activation banks whole pixels at a time. A patch of one cb would need
+       a run type of its own, and even at C = 2,048 the whole patch (32 KB)
+       stays inside the recovery limit.
      - ``ram_double_errors`` puts a double error in each RAM, and
        ``retry_stages`` measures the added cycles of an activation refetch.
+       ``act_refetch_deep`` measures it at C = 2,048 (8x8x2048 to 64, pad
+       1) against two passes of 4,608 cycles plus one refetch of 1,080
+       cycles.
        ``retry_weight_dbe`` checks that a weight double error reads only the
-       failing block again. The activation refetch reads the tile's patch
-       for every channel, not one cb (listed as a known issue).
+       failing block again.
    * - DR-11
      - 56x56x256 to 256 layer with 150 to 200-cycle write responses. With 8
        writes outstanding and one piece per pixel the layer is write-bound.

@@ -533,9 +533,10 @@ Code    Name                 Meaning
 0x12    BUS_DECERR           A data read or write returned DECERR
 0x13    TIMEOUT              No progress on the bus within TIMEOUT cycles
 0x14    ABORTED              ABORT was written during the job
-0x20    FAULT                One tile pass failed three times, or a staging
+0x20    FAULT                One tile pass failed three times, a staging
                              word failed after its pass was committed
-                             (section 6.5)
+                             (section 6.5), or the job made no progress
+                             within the bound of section 6.4
 ======  ===================  ====================================================
 
 For the bus errors, and for DESC_BUS_ERROR, ERR_ADDR holds the address of the
@@ -585,6 +586,15 @@ dropped. When every outstanding transaction has been answered, the status is
 set. The bound from the stop to the status is the answer time of 16 reads and
 8 writes plus the write-out of two committed passes.
 
+A job whose sequencer neither commits nor retires a pass and stays in one
+state for 131,072 cycles is stopped as for a FAULT, with SUSPECT 26 and no
+error log entry. The longest pass of a legal layer (C = 2,048 with its
+weights streamed) commits well inside this bound. A stop that has not ended
+within the same bound sets its status without waiting further. So every job
+ends, whatever control state a fault leaves behind. The end of a job also
+returns the control state of every unit to idle, so the next job starts
+from the same state as after a reset, apart from the registers.
+
 A timeout ends the job at once, also during the descriptor fetch, which then
 ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.
 STATUS.BUS_BUSY stays set until every outstanding transaction, including an
@@ -614,7 +624,10 @@ never stop a job.
 
 A retry reads DRAM again only after a double error in a RAM that holds DRAM
 data. An activation double error rereads the 4 x 4 input patch of the tile
-whose window read the word, for every channel. A weight double error rereads
+whose window read the word, for every channel. Every channel is read because
+the activation banks are written whole pixels at a time (C bytes from DRAM,
+in channel order). At C = 2,048 the refetch reads 16 pixels of 2,048 bytes
+(1,024 beats). A weight double error rereads
 the (kb, cb) block that holds the failing row (576 bytes, or 64 for a 1x1
 layer), and a parameter
 double error the parameters of the pass's k-group. In a layer with C above

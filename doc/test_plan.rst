@@ -190,7 +190,10 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        and a flip in the home and guest add
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
-                                       the unit specification; one failure in V fill
+                                       the unit specification, and in dense cases
+                                       every k-group fill (half, kb0, nkb, cb0,
+                                       ncb, rows, parameters, row0) and the fill
+                                       count; one failure in V fill
                                        and accumulate and a V double error, each
                                        rerun from the commit point; a V double error
                                        of one pass while another pass drains, which
@@ -374,6 +377,27 @@ flip_completion                        The input transform's issue state cleared
                                        with source 26 as suspect within three
                                        progress bounds of 1,024 cycles plus the stop
                                        bound, committed passes written whole
+state_flips                            Every control state register (sequencer
+                                       state, pass walk, recovery steps, output
+                                       unit, input transform issue, DMA activation,
+                                       weight and write clients, registers' job
+                                       state) flipped once from a working value to
+                                       one bit away, each in its own job: the job
+                                       ends within its bound plus the stall bound
+                                       of 131,072 cycles and the stop bound, with
+                                       a specified status, counted once, and its
+                                       status and output logged; a clean job after
+                                       each ends OK and exact. Also in the sparse
+                                       build, where it adds the recovery's decoder
+                                       load state
+act_refetch_deep                       8x8x2048 to 64, pad 1 (2x2 regions, weights
+                                       streamed): an activation double error after
+                                       the first region's fill, OK and exact, the
+                                       added cycles printed and held to two passes
+                                       (4,608 cycles each, the weight fetch of 256
+                                       blocks) plus one refetch of 16 whole pixels
+                                       (1,080 cycles at latency 40), 10,296 in all
+                                       (DR-10)
 fault_campaign                         2,000 single-bit flips during jobs, at least 99%
                                        corrected, detected or harmless (section 2.5)
 conv1_random                           Rings of 8 random 1x1 layers against the model

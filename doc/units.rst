@@ -427,9 +427,22 @@ lost           accumulator double        accumulate, the next pass's
 --------
 
 A stop (a third failure, a staging double error in a committed pass, a bus
-error or ABORT) issues nothing new and discards every uncommitted pass.
-Committed passes finish their writes. The job ends when every outstanding
-transaction has been answered. A timeout ends the job at once.
+error, ABORT or the stall bound of section 3.4) issues nothing new and
+discards every uncommitted pass. Committed passes finish their writes. The
+job ends when every outstanding transaction has been answered. A timeout
+ends the job at once.
+
+The sequencer keeps a job-open flag from the job's acceptance to its
+``done_valid``. Its idle state with the flag set means that the state was
+lost, and the sequencer then enters the stop state. The stop record is set
+to FAULT with suspect 26 when the job is accepted, so a stop that no cause
+has recorded ends as a sequencer fault and never as OK. While the
+sequencer is idle with no job open it holds ``unit_clear`` high. This keeps
+the output unit's drain loop, the input transform's issue loop, the DMA read
+clients and the DMA write client idle, so a state flipped during a job
+cannot outlast it. The DMA bus engine is not cleared, because its
+transactions are answered first. The registers take ``done_valid`` in any
+busy job state, so a flipped job state still meets the end of its job.
 
 3.3 Address and tag checks
 --------------------------
@@ -555,6 +568,15 @@ a lost answer. A drain starts only after every V fill of its pass has ended,
 so that a pass whose V fill lost its done cannot commit with checks of that
 fill outstanding.
 
+A unit that loses its state outside these commands (the pass walk, the
+recovery steps, a DMA client) can leave the sequencer waiting with nothing
+in flight that a bound covers. The sequencer therefore also bounds the job
+itself. When it neither commits nor retires a pass and stays in one state
+for 131,072 cycles, a running job stops as for a third failure with suspect
+26, and a stop that has not ended ends with its recorded status. The stall
+counter is cleared by every state change, commit and retire, and is not run
+while idle or after a timeout.
+
 The staging check read address of the output unit carries no parity. A flip
 there reads back another word of the pass, or a word outside it, so one
 word goes unchecked for a double error or a correct pass is rerun, and no
@@ -633,6 +655,9 @@ The sequencer ends every job with one ``done_valid`` pulse carrying
 ``job_abort`` is a one-cycle pulse from a write of CTRL.ABORT while a job runs.
 ``log_valid`` pushes one error log entry. ``busy_pulse`` is high in every cycle
 in which the arrays take a valid (tile, block) pair (``cl_in_valid``).
+``unit_clear`` is high while the sequencer is idle and no job is open
+(section 3.2). It rises in the cycle after ``done_valid`` and falls two
+cycles after the next job is accepted, long before its first command.
 
 4.4 Descriptor fetch (sk_regs and sk_dma)
 -----------------------------------------
@@ -739,7 +764,9 @@ and write bursts already started always finish with their data. A timeout
 abandons the write client too. When a stop or a recovery begins, the
 sequencer withdraws an ``af_*`` or ``wf_*`` command of the fill walk that has
 not been taken (the DMA holds its ready low during a stop). A V fill or drain command already raised is held until it
-is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout. ``dma_idle`` is high when no transaction is
+is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout.
+``unit_clear`` abandons the read clients as ``dma_stop`` does and also
+returns the write client to idle. ``dma_idle`` is high when no transaction is
 outstanding and no client is busy. A SLVERR or
 DECERR on a data read or write gives one ``bus_err_valid`` pulse with the
 response code and the burst address. ``bus_timeout`` pulses when the timeout

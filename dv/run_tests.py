@@ -75,6 +75,8 @@ SEEDS = {
     "sparse_target": [("larkspur", 463), ("foxglove", 467), ("campion", 479)],
     "sparse_retry": [("bramble", 487), ("briar", 491)],
     "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
+    "state_flips": [("gorse", 509), ("broom", 521)],
+    "act_refetch_deep": [("heather", 523)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

@@ -97,6 +97,7 @@ module sk_dma (
     wo_read_done,
     wo_retired,
     dma_stop,
+    unit_clear,
     dma_idle,
     bus_err_valid,
     bus_err_resp,
@@ -222,6 +223,7 @@ module sk_dma (
   output wire wo_read_done;
   output wire wo_retired;
   input wire dma_stop;
+  input wire unit_clear;
   output wire dma_idle;
   output wire bus_err_valid;
   output wire [1:0] bus_err_resp;
@@ -320,7 +322,8 @@ module sk_dma (
 
   // Expiry abandons every client in the same cycle, so nothing new is issued
   wire abandon_all = timed_out_reg || expire;
-  wire abandon_rd = dma_stop || abandon_all;
+  wire abandon_rd = dma_stop || unit_clear || abandon_all;
+  wire abandon_wr = unit_clear || abandon_all;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -497,7 +500,7 @@ module sk_dma (
   sk_dma_wr u_wr (
       .clk         (clk),
       .rst         (rst),
-      .abandon     (abandon_all),
+      .abandon     (abandon_wr),
       .cfg_conv1   (cfg_conv1),
       .cfg_k       (cfg_k),
       .cfg_ho      (cfg_ho),

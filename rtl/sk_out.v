@@ -6,6 +6,7 @@ module sk_out #(
 ) (
     clk,
     rst,
+    clear,
     cfg_conv1,
     cfg_relu,
     cfg_k,
@@ -52,6 +53,7 @@ module sk_out #(
 
   input wire clk;
   input wire rst;
+  input wire clear;
   input wire cfg_conv1;
   input wire cfg_relu;
   input wire [SK_K_W-1:0] cfg_k;
@@ -251,8 +253,10 @@ module sk_out #(
     end
   end
 
+  // Between jobs the loop is held idle, so that a flipped state cannot
+  // outlive its job
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst | clear) begin
       state_reg    <= ST_IDLE;
       dr_ready_reg <= 1'b0;
       dr_done_reg  <= 1'b0;

@@ -273,7 +273,9 @@ module sk_regs (
   wire fetch_take = (state_reg == ST_FETCH) & desc_req_ready;
   wire rsp_take = (state_reg == ST_WAIT) & desc_rsp_valid;
   wire check_end = (state_reg == ST_CHECK) & check_done;
-  wire job_end = (state_reg == ST_RUN) & done_valid;
+  // The sequencer answers only a job it has taken, so its end is taken in
+  // any busy state. A flipped state then still meets the end of its job.
+  wire job_end = busy & done_valid;
 
   // A job ends before the hand-off on a bus error, an abort, or a failed
   // check, in that order of precedence. The DMA answers a descriptor fetch
@@ -307,6 +309,7 @@ module sk_regs (
       ST_RUN:   if (done_valid) state_next = ST_IDLE;
       default:  state_next = ST_IDLE;
     endcase
+    if (job_end) state_next = ST_IDLE;
   end
 
   always @(posedge clk) begin

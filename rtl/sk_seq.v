@@ -22,6 +22,7 @@ module sk_seq #(
     log_kind,
     log_syndrome,
     busy_pulse,
+    unit_clear,
     cfg_pad,
     cfg_conv1,
     cfg_relu,
@@ -192,6 +193,12 @@ module sk_seq #(
   localparam integer LOAD_BOUND = 16384;
   localparam integer LOAD_BOUND_W = 14;
 
+  // A job that neither changes state nor commits or retires a pass for
+  // this long is stopped. The deepest legal pass (C = 2,048, weights
+  // streamed, slow memory) commits well inside it.
+  localparam integer STALL_BOUND = 131072;
+  localparam integer STALL_W = 17;
+
   // Syndromes of the progress reports
   localparam [31:0] LOST_VF = 32'd1;
   localparam [31:0] LOST_DR = 32'd2;
@@ -223,6 +230,7 @@ module sk_seq #(
   output wire [SK_KIND_W-1:0] log_kind;
   output wire [31:0] log_syndrome;
   output wire busy_pulse;
+  output wire unit_clear;
   output wire cfg_pad;
   output wire cfg_conv1;
   output wire cfg_relu;
@@ -381,6 +389,11 @@ module sk_seq #(
   reg  [SK_ADDR_W-1:0] stop_err_addr_reg;
   reg                  stop_suspect_valid_reg;
   reg  [ SK_SRC_W-1:0] stop_suspect_src_reg;
+  reg                  job_open_reg;
+  reg                  unit_clear_reg;
+  reg  [  STALL_W-1:0] stall_reg;
+  reg  [    PTR_W-1:0] commit_seen_reg;
+  reg  [    PTR_W-1:0] retire_seen_reg;
 
   wire                 cfg_ready;
   wire                 walk_done;
@@ -406,7 +419,9 @@ module sk_seq #(
   wire                 job_accept = job_valid & job_ready_reg;
   wire                 recovering = (state_reg == ST_RECOVER);
   wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
-  wire                 fault_stop = third | fatal;
+  wire                 stalled = (stall_reg == STALL_BOUND[STALL_W-1:0] - 1'b1);
+  wire                 stall_stop = running & stalled;
+  wire                 fault_stop = third | fatal | stall_stop;
   wire                 trigger = running & (fault_stop | bus_err_valid | job_abort | bad_weights);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
   wire                 retry_now = (state_reg == ST_RUN) & rerun;
@@ -419,8 +434,11 @@ module sk_seq #(
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
+      // Idle with the job still open means the state was lost, and the
+      // job is stopped like any other
       ST_IDLE: begin
-        if (job_accept) state_next = ST_DERIVE;
+        if (job_open_reg) state_next = ST_STOP;
+        else if (job_accept) state_next = ST_DERIVE;
       end
       ST_DERIVE: begin
         if (timeout) state_next = ST_FLUSH;
@@ -440,7 +458,7 @@ module sk_seq #(
       end
       ST_STOP: begin
         if (timeout) state_next = ST_FLUSH;
-        else if (committed_retired & units_idle) state_next = ST_IDLE;
+        else if ((committed_retired & units_idle) | stalled) state_next = ST_IDLE;
       end
       ST_FLUSH: begin
         if (units_idle) state_next = ST_IDLE;
@@ -482,7 +500,7 @@ module sk_seq #(
   end
 
   always @(*) begin
-    cause_src = stop_src;
+    cause_src = (third | fatal) ? stop_src : SK_SRC_SEQ;
   end
 
   always @(posedge clk) begin
@@ -499,13 +517,28 @@ module sk_seq #(
       stop_err_addr_reg      <= {SK_ADDR_W{1'b0}};
       stop_suspect_valid_reg <= 1'b0;
       stop_suspect_src_reg   <= {SK_SRC_W{1'b0}};
+      job_open_reg           <= 1'b0;
+      unit_clear_reg         <= 1'b1;
     end else begin
       state_reg      <= state_next;
+      unit_clear_reg <= (state_reg == ST_IDLE) & ~job_open_reg;
       job_ready_reg  <= (state_reg == ST_IDLE) & (state_next == ST_IDLE);
       dma_stop_reg   <= (state_next == ST_STOP) | (state_next == ST_FLUSH);
       done_valid_reg <= end_ok | end_stop | end_timeout;
 
-      if (trigger & ~timeout) begin
+      if (job_accept) begin
+        job_open_reg <= 1'b1;
+      end else if (end_ok | end_stop | end_timeout) begin
+        job_open_reg <= 1'b0;
+      end
+
+      // A stop that no cause has recorded ends the job as a sequencer fault
+      if (job_accept) begin
+        stop_status_reg        <= SK_RES_FAULT;
+        stop_err_addr_reg      <= {SK_ADDR_W{1'b0}};
+        stop_suspect_valid_reg <= 1'b1;
+        stop_suspect_src_reg   <= SK_SRC_SEQ;
+      end else if (trigger & ~timeout) begin
         stop_status_reg        <= cause_status;
         stop_err_addr_reg      <= bus_err_valid ? bus_err_addr : {SK_ADDR_W{1'b0}};
         stop_suspect_valid_reg <= ~bus_err_valid & fault_stop;
@@ -536,6 +569,26 @@ module sk_seq #(
   assign done_err_addr      = done_err_addr_reg;
   assign done_suspect_valid = done_suspect_valid_reg;
   assign done_suspect_src   = done_suspect_src_reg;
+  assign unit_clear         = unit_clear_reg;
+
+  // Job progress bound. A timeout ends the job at once, so the flush after
+  // it is left to the bus.
+  always @(posedge clk) begin
+    if (rst) begin
+      stall_reg       <= {STALL_W{1'b0}};
+      commit_seen_reg <= {PTR_W{1'b0}};
+      retire_seen_reg <= {PTR_W{1'b0}};
+    end else begin
+      commit_seen_reg <= commit_ptr;
+      retire_seen_reg <= retire_ptr;
+      if (job_accept | (state_next != state_reg) | (commit_ptr != commit_seen_reg) |
+          (retire_ptr != retire_seen_reg) | (state_reg == ST_IDLE) | (state_reg == ST_FLUSH)) begin
+        stall_reg <= {STALL_W{1'b0}};
+      end else if (~stalled) begin
+        stall_reg <= stall_reg + 1'b1;
+      end
+    end
+  end
 
   // =========================================================================
   // Configuration

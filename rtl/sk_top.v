@@ -202,6 +202,7 @@ module sk_top #(
   wire                              wo_read_done;
   wire                              wo_retired;
   wire                              dma_stop;
+  wire                              unit_clear;
   wire                              dma_idle;
   wire                              bus_err_valid;
   wire [                       1:0] bus_err_resp;
@@ -470,6 +471,7 @@ module sk_top #(
       .log_kind          (log_kind),
       .log_syndrome      (log_syndrome),
       .busy_pulse        (busy_pulse),
+      .unit_clear        (unit_clear),
       .cfg_pad           (cfg_pad),
       .cfg_conv1         (cfg_conv1),
       .cfg_relu          (cfg_relu),
@@ -703,6 +705,7 @@ module sk_top #(
       .wo_read_done  (wo_read_done),
       .wo_retired    (wo_retired),
       .dma_stop      (dma_stop),
+      .unit_clear    (unit_clear),
       .dma_idle      (dma_idle),
       .bus_err_valid (bus_err_valid),
       .bus_err_resp  (bus_err_resp),
@@ -833,6 +836,7 @@ module sk_top #(
   sk_xform u_xform (
       .clk            (clk),
       .rst            (rst),
+      .clear          (unit_clear),
       .cfg_pad        (cfg_pad),
       .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
@@ -950,6 +954,7 @@ module sk_top #(
   ) u_out (
       .clk             (clk),
       .rst             (rst),
+      .clear           (unit_clear),
       .cfg_conv1       (cfg_conv1),
       .cfg_relu        (cfg_relu),
       .cfg_k           (cfg_k),

@@ -4,6 +4,7 @@
 module sk_xform (
     clk,
     rst,
+    clear,
     cfg_pad,
     cfg_conv1,
     cfg_h,
@@ -54,6 +55,7 @@ module sk_xform (
 
   input wire clk;
   input wire rst;
+  input wire clear;
 
   // Configuration
   input wire cfg_pad;
@@ -115,6 +117,7 @@ module sk_xform (
   sk_xform_in u_in (
       .clk            (clk),
       .rst            (rst),
+      .clear          (clear),
       .cfg_pad        (cfg_pad),
       .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),

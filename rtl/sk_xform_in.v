@@ -4,6 +4,7 @@
 module sk_xform_in (
     clk,
     rst,
+    clear,
     cfg_pad,
     cfg_conv1,
     cfg_h,
@@ -79,6 +80,7 @@ module sk_xform_in (
 
   input wire clk;
   input wire rst;
+  input wire clear;
 
   input wire cfg_pad;
   input wire cfg_conv1;
@@ -184,6 +186,12 @@ module sk_xform_in (
       cb_local_reg <= {CBL_W{1'b0}};
       act_half_reg <= 1'b0;
       v_dest_reg   <= 1'b0;
+    end else if (clear) begin
+      ready_reg    <= 1'b0;
+      issue_reg    <= 1'b0;
+      empty_reg    <= 1'b0;
+      slot_reg     <= {SK_SLOT_W{1'b0}};
+      cb_local_reg <= {CBL_W{1'b0}};
     end else begin
       empty_reg <= 1'b0;
 

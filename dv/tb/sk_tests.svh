@@ -34,6 +34,7 @@ class sk_tests;
         if (!found) conv1_tests(name, found);
         if (!found) detect_tests(name, found);
         if (!found) hang_tests(name, found);
+        if (!found) state_tests(name, found);
         if (!found) sparse_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_campaign::dispatch(env, name, found);
@@ -49,6 +50,7 @@ class sk_tests;
   `include "sk_tests_conv1.svh"
   `include "sk_tests_detect.svh"
   `include "sk_tests_hang.svh"
+  `include "sk_tests_state.svh"
   `include "sk_tests_sparse.svh"
 
   // -------------------------------------------------------------------------

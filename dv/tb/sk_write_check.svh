@@ -6,6 +6,10 @@ class sk_write_check;
   int unsigned stray_bytes;
   int unsigned repeat_bytes;
 
+  // A job whose control state was flipped may write a byte again; its
+  // repeats are counted in write_count and not failed
+  sk_layer     tolerated;
+
   function void add(sk_layer layer);
     foreach (layer.write_count[i]) layer.write_count[i] = 0;
     jobs.push_back(layer);
@@ -59,7 +63,7 @@ class sk_write_check;
     end
 
     index = (y * 64'(owner.wo) + x) * 64'(owner.k) + kk;
-    if (owner.write_count[index] != 0) begin
+    if (owner.write_count[index] != 0 && owner != tolerated) begin
       repeat_bytes++;
       sk_report::fail($sformatf(
                       "%s: output (y %0d, x %0d, k %0d) written again", owner.name, y, x, kk));

@@ -12,6 +12,7 @@ module sk_seq_chk #(
     done_valid,
     done_status,
     busy_pulse,
+    unit_clear,
     af_valid,
     af_ready,
     af_half,
@@ -159,6 +160,7 @@ module sk_seq_chk #(
   input logic wo_retired;
   input logic dma_stop;
   input logic bus_err_valid;
+  input logic unit_clear;
   input logic vf_valid;
   input logic vf_ready;
   input logic vf_act_half;
@@ -625,6 +627,11 @@ module sk_seq_chk #(
   a_sparse_stop :
   assert property (@(posedge clk) disable iff (rst) dma_stop |-> !sd_valid && !$rose(sw_valid));
 
+  // Units are cleared only while no command can be raised or taken
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    unit_clear |-> !af_valid && !wf_valid && !vf_valid && !dr_valid && !wo_valid);
+
   a_dense_quiet :
   assert property (@(posedge clk) disable iff (rst) SPARSE != 0 || (!sd_valid && !sw_valid));
 
@@ -641,6 +648,7 @@ bind sk_seq sk_seq_chk #(
     .done_valid    (done_valid),
     .done_status   (done_status),
     .busy_pulse    (busy_pulse),
+    .unit_clear    (unit_clear),
     .af_valid      (af_valid),
     .af_ready      (af_ready),
     .af_half       (af_half),

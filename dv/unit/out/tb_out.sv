@@ -107,6 +107,7 @@ module tb_out #(
   ) dut (
       .clk             (clk),
       .rst             (rst),
+      .clear           (1'b0),
       .cfg_conv1       (cfg_conv1),
       .cfg_relu        (cfg_relu),
       .cfg_k           (cfg_k),

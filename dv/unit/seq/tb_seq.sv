@@ -176,6 +176,7 @@ module tb_seq #(
       .log_kind          (log_kind),
       .log_syndrome      (log_syndrome),
       .busy_pulse        (),
+      .unit_clear        (),
       .cfg_pad           (),
       .cfg_conv1         (cfg_conv1),
       .cfg_relu          (),
@@ -360,8 +361,15 @@ module tb_seq #(
     int lx0;
   } fill_t;
 
+  // Dense k-group fill: first kb and kb count
+  typedef struct {
+    int kb0;
+    int nkb;
+  } wfill_t;
+
   pass_t passes[$];
   fill_t region_fills[$];
+  wfill_t wt_fills[$];
   int layer_cb;
   int layer_op;
   int layer_bank_cols;
@@ -417,6 +425,7 @@ module tb_seq #(
     int w_log, h_log, ry, rx, side_w, side_h, code, y, x;
     passes.delete();
     region_fills.delete();
+    wt_fills.delete();
     layer_cb = cb;
     layer_op = op;
     region_shape(cb, conv1, w_log, h_log, layer_bank_cols);
@@ -438,6 +447,8 @@ module tb_seq #(
       else region_fills.push_back('{2 * ty0 - pad, 2 * tx0 - pad, 2 * th + 2, 2 * tw + 2, 0, 0});
       for (int kb0 = 0; kb0 < kb; kb0 += nkb) begin
         pass_t p;
+        // A single k-group stays resident across regions
+        if (kb > nkb || found == 1) wt_fills.push_back('{kb0, (kb - kb0 < nkb) ? kb - kb0 : nkb});
         p.ntiles = 0;
         p.region_ty0 = ty0;
         p.region_tx0 = tx0;
@@ -727,6 +738,7 @@ module tb_seq #(
   // oldest pass not yet committed. A drain commits its pass when it ends with
   // no stop seen and no failure put in that pass since its last V fill.
   int af_next;
+  int wf_next;
   bit refetch_expected;
   fill_t refetch_fill;
   int vf_next;
@@ -798,6 +810,7 @@ module tb_seq #(
         job_on       <= 1'b1;
         stopped      <= 1'b0;
         af_next      <= 0;
+        wf_next      <= 0;
         vf_next      <= 0;
         dr_next      <= 0;
         commit_count <= 0;
@@ -858,6 +871,22 @@ module tb_seq #(
                   "activation fill beyond the last region: origin (%0d, %0d), %0d x %0d, local (%0d, %0d)",
                   f.iy0, f.ix0, f.rows, f.cols, f.ly0, f.lx0));
           end
+        end
+
+        // K-group fills in loop order, halves alternating per fill
+        if (wf_valid && wf_ready) begin
+          if (wf_next < wt_fills.size()) begin
+            check(wf_kb0 == wt_fills[wf_next].kb0 && wf_nkb == wt_fills[wf_next].nkb &&
+                      wf_cb0 == 0 && wf_ncb == layer_cb && wf_rows && wf_par && wf_row0 == 0 &&
+                      wf_half == wf_next[0], $sformatf(
+                  "k-group fill %0d: half %0d, kb0 %0d, nkb %0d, cb0 %0d, ncb %0d, rows %0d, par %0d, row0 %0d, expected half %0d, kb0 %0d, nkb %0d, ncb %0d",
+                  wf_next, wf_half, wf_kb0, wf_nkb, wf_cb0, wf_ncb, wf_rows, wf_par, wf_row0,
+                  wf_next % 2, wt_fills[wf_next].kb0, wt_fills[wf_next].nkb, layer_cb));
+          end else begin
+            check(0, $sformatf("weight fill beyond the last k-group: kb0 %0d, nkb %0d", wf_kb0,
+                               wf_nkb));
+          end
+          wf_next <= wf_next + 1;
         end
 
         if (vf_valid && vf_ready) begin
@@ -1042,6 +1071,8 @@ module tb_seq #(
           "%s: %0d log entries for %0d failures", name, logs.size(), failures));
     check(af_next == region_fills.size() && !refetch_expected, $sformatf(
           "%s: %0d of %0d region fills", name, af_next, region_fills.size()));
+    check(wf_next == wt_fills.size(), $sformatf(
+          "%s: %0d of %0d k-group fills", name, wf_next, wt_fills.size()));
     check(cfg_conv1 == (layer_op == 2) && int'(cfg_bank_cols) == layer_bank_cols, $sformatf(
           "%s: cfg_conv1 %0d, cfg_bank_cols %0d, expected %0d", name, cfg_conv1, cfg_bank_cols,
           layer_bank_cols));

@@ -362,6 +362,7 @@ module tb_sparse_dec #(
           .wo_read_done  (wo_read_done),
           .wo_retired    (wo_retired),
           .dma_stop      (flush),
+          .unit_clear    (1'b0),
           .dma_idle      (dma_idle),
           .bus_err_valid (bus_err_valid),
           .bus_err_resp  (bus_err_resp),

@@ -143,6 +143,7 @@ module tb_xform;
   sk_xform dut (
       .clk            (clk),
       .rst            (rst),
+      .clear          (1'b0),
       .cfg_pad        (cfg_pad),
       .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
