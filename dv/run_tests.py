@@ -76,6 +76,8 @@ SEEDS = {
     "spad_two_dbe": [("ptarmigan", 509), ("dotterel", 521)],
     "sparse_retry": [("bramble", 487), ("briar", 491)],
     "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
+    "state_flips": [("gorse", 509), ("broom", 521)],
+    "act_refetch_deep": [("heather", 523)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

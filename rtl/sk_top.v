@@ -204,6 +204,7 @@ module sk_top #(
   wire                              wo_read_done;
   wire                              wo_retired;
   wire                              dma_stop;
+  wire                              unit_clear;
   wire                              dma_idle;
   wire                              bus_err_valid;
   wire [                       1:0] bus_err_resp;
@@ -476,6 +477,7 @@ module sk_top #(
       .log_kind          (log_kind),
       .log_syndrome      (log_syndrome),
       .busy_pulse        (seq_busy_pulse),
+      .unit_clear        (unit_clear),
       .cfg_pad           (cfg_pad),
       .cfg_conv1         (cfg_conv1),
       .cfg_relu          (cfg_relu),
@@ -709,6 +711,7 @@ module sk_top #(
       .wo_read_done  (wo_read_done),
       .wo_retired    (wo_retired),
       .dma_stop      (dma_stop),
+      .unit_clear    (unit_clear),
       .dma_idle      (dma_idle),
       .bus_err_valid (bus_err_valid),
       .bus_err_resp  (bus_err_resp),
@@ -843,6 +846,7 @@ module sk_top #(
   sk_xform u_xform (
       .clk            (clk),
       .rst            (rst),
+      .clear          (unit_clear),
       .cfg_pad        (cfg_pad),
       .cfg_conv1      (cfg_conv1),
       .cfg_h          (cfg_h),
@@ -967,6 +971,7 @@ module sk_top #(
   ) u_out (
       .clk             (clk),
       .rst             (rst),
+      .clear           (unit_clear),
       .cfg_conv1       (cfg_conv1),
       .cfg_relu        (cfg_relu),
       .cfg_k           (cfg_k),
