@@ -126,7 +126,7 @@ clean:
 # ---------------------------------------------------------------------------
 # Each task is a separate SymbiYosys run; a failed, timed-out or undecided
 # proof fails the target.
-FORMAL_TASKS := order fields retry reach_third third rerun once stop
+FORMAL_TASKS := order fields retry reach_third third rerun once stop pipeline
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 

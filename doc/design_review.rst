@@ -49,9 +49,12 @@ The findings are listed below.
        once). The sequencer checker bounds rewinds between commits.
        ``make formal`` at small sizes proves that a third failure stops the
        job (task third, k-induction) and checks the write order and that no
-       committed pass runs again to depth 40 (tasks order and rerun). Its
-       tasks retry and stop are undecided, fields fails at depth 44 and once
-       has not reached its depth (known issues). The sequencer unit test stops jobs with committed passes waiting for the
+       committed pass runs again to depth 40 (tasks order and rerun), both
+       before the fixes that the fields task led to. The fields failure at
+       depth 44 was a pass left charged with no rerun, which let the next
+       pass commit in its place, and the sequencer is fixed. The tasks
+       fields, once, retry, stop and pipeline are not decided on the present
+       RTL (known issues). The sequencer unit test stops jobs with committed passes waiting for the
        write client. The write-once checker of every top-level test covers
        the write side.
    * - DR-3
@@ -206,8 +209,10 @@ The findings are listed below.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
        pass, job completes). The sequencer unit test runs two and three
        failures of one pass and one failure in each of three passes.
-       ``make formal`` proves that a third failure stops the job (task
-       third); its retry-bound task is undecided (known issue).
+       ``make formal`` proved that a third failure stops the job (task
+       third) before the latest sequencer fixes. The retry bound is
+       bounded at depth 32 with a short quiet time, and its unbounded
+       form (task pipeline) is undecided (known issues).
 
 2 Smaller corrections
 =====================

@@ -854,9 +854,9 @@ fault_campaign                             (none)                     84.7 s
 
 ``make formal`` runs SymbiYosys on the sequencer, one run per task of
 ``dv/formal/sk_seq.sby``, and fails when a run fails, times out or ends
-undecided. It is not part of CI yet. The harness ``dv/formal/sk_seq_formal.sv``
-leaves every neighbour free, constrained only by these rules of the unit
-specification, written as assumptions:
+undecided. The harness ``dv/formal/sk_seq_formal.sv`` leaves every neighbour
+free, constrained only by these rules of the unit specification, written as
+assumptions:
 
 * Fills, V fills, drains and write-outs are taken one at a time and answered
   once, in order. No fill is taken or answered during a stop, and a timeout
@@ -865,7 +865,7 @@ specification, written as assumptions:
   during a drain and before its done, and cluster reports only while items
   are in flight, naming a pass between the commit point and the walk.
 * ``cl_pass_done`` follows the item tagged last by a fixed latency of 1 to
-  24 cycles.
+  24 cycles, and a lane report comes at most 5 cycles after that.
 * The DMA is idle only with nothing outstanding, and bus errors and timeouts
   come only with a transaction outstanding.
 
@@ -873,57 +873,82 @@ The descriptor is held to small checked layers: 3x3 with pad 0 or 1, H and W
 up to 18, C up to 16 (CB up to 2) and K up to 72 (KB up to 9, so two
 k-groups). Where a property does not depend on the loop order, the pass walk,
 the fill commands and the error-log queue are cut to free values, which only
-widens the behaviour checked. Each property is also written as concurrent SVA
-beside its proof form in ``rtl/chk/sk_seq_order_chk.sv``, which is bound to
-``sk_seq`` in every Verilator build.
+widens the behaviour checked. The cut walk may push only while the sequencer
+runs (``go``), as the walk does under its halt input. Each property is also
+written as concurrent SVA beside its proof form in
+``rtl/chk/sk_seq_order_chk.sv``, which is bound to ``sk_seq`` in every
+Verilator build.
 
-The tasks and their results are listed below.
+The tasks are listed below. The result column gives the last run of each
+task and says where a task was not run on the present RTL.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
 ===========  ============================================  ==========================
-order        A write-out only of a committed pass; at      Bounded, depth 40: passes
-             most two committed passes wait; no commit
-             of a drain with an output-unit report or
+order        A write-out only of a committed pass; at      abc bmc3, depth 40: passed
+             most two committed passes wait; no commit     before the fixes below,
+             of a drain with an output-unit report or      not run since
              after a stop
-fields       Write-outs in commit order, each with the     Bounded, depth 48: fails
-             fields of its own drain                       at depth 44, passes at 40
-                                                           (known issue)
-rerun        Every V fill and drain is of a pass between   Bounded, depth 40: passes
-             the commit point and the walk, so no
-             committed or written pass runs again
-once         No (tile, kb) pushed by the walk or sent to   Bounded, depth 48, walk
-             write-out twice in a job; region offsets      kept: not run to the end
-             never overlap the region origin               (known issue)
-retry        The failure count at the commit point stays   Bounded, depth 32, short
-             within two while the job runs                 quiet time: passes
-reach_third  Cover: a third failure of one pass after two  Cover, depth 32, short
-             reruns                                        quiet time: reached at
-                                                           step 16
+fields       Write-outs in commit order, each with the     abc bmc3, depth 48: failed
+             fields of its own drain                       at depth 44 (cause below),
+                                                           not run to its end since
+                                                           the fixes (known issue)
+rerun        Every V fill and drain is of a pass between   abc bmc3, depth 40: passed
+             the commit point and the walk, so no          before the fixes, not run
+             committed or written pass runs again          since
+once         No (tile, kb) pushed by the walk or sent to   abc bmc3, depth 48, walk
+             write-out twice in a job; region offsets      kept: reached depth 28
+             never overlap the region origin               only (known issue)
+retry        The failure count at the commit point stays   abc bmc3, depth 32, short
+             within two while the job runs                 quiet time: passed before
+                                                           the fixes (known issue)
+reach_third  Cover: a third failure of one pass after two  smtbmc yices, depth 32,
+             reruns                                        short quiet time: reached
+                                                           at step 16 before the fixes
 third        A failure charged to a pass that already has  k-induction, depth 8:
-             two stops the job in the next cycle           proved
-stop         A stop reaches the idle state within 96       abc pdr, unbounded:
-             cycles in which no neighbour owes an answer   undecided (known issue)
+             two stops the job in the next cycle           proved before the fixes
+stop         A stop reaches the idle state within 96       abc pdr: timed out after
+             cycles in which no neighbour owes an answer   25 minutes (known issue)
+             or reports a fault
+pipeline     order, fields, rerun and the retry bound for  k-induction, depth 4: base
+             every pass between the commit point and the   case passes, induction
+             walk, with the harness's strengthening        step fails (known issue)
+             invariants
 ===========  ============================================  ==========================
 
+The fields failure was traced by converting the abc witness and replaying
+it in Yosys's simulator. The conversion tool stops on AIGER inputs that have
+no signal, and dropping those inputs gives a trace that fails at the same
+step with every assumption holding. The trace showed one harness fault and
+one sequencer fault. The cut walk pushed passes before the job ran, which
+the harness no longer allows. A failure charged to a pass while no rerun
+could be raised left the pass charged, so its drain ended without commit or
+repeat and the next pass's drain then advanced the commit point past it.
+The failed pass would then have been written. In the sequencer a failure
+reported in the rewind cycle had this effect, so such a failure is now
+counted but leaves the pass uncharged, and a failed drain with no recovery
+starting is repeated. The induction also found that a one-cycle reset
+in the rewind step of the recovery left the V fill pointer at the commit
+point instead of zero, which is fixed as well.
+
 A bounded run starts from reset. A rerun waits 64 cycles without an item
-before its rewind, which puts a third failure through reruns out of reach of
-a bounded run. The retry and reach_third tasks therefore cut the sequencer's
-quiet signal free and let it rise once the issue has been idle for 8 cycles,
-and the harness's cluster answers within 2 cycles of the last item, so that
-every report still comes before the rewind. Every trace of the design with
-such a cluster is a trace of these runs, because the design's quiet time is
-longer. The retry bound then holds to depth 32 (``make formal-retry``, 4
-minutes on a shared machine), and the cover of reach_third shows a third
-failure after two reruns at step 16 (``make formal-reach_third``). The
-unbounded proof on the full quiet time is still open (known issue
-formal_retry). The
-third-failure path is covered by the ``third`` proof, by the unit test (three
-drain failures of one pass among them) and by the SVA form in every
-top-level retry test. The results in the table were taken before the drain
-repeat and the progress check were added. After them, the order task was run
-again and passed at depth 40 (24 minutes on a shared machine); the other
-tasks were not run again.
+before its rewind, which puts reruns out of reach of a bounded run. The
+retry and reach_third tasks therefore cut the sequencer's quiet signal free
+and let it rise once the issue has been idle for 8 cycles and the harness's
+cluster has nothing left to report. Every trace of the design is a trace of
+these runs, provided that the real cluster never reports once the quiet
+time has passed. ``a_quiet_drained`` in the order checker asserts exactly
+that in every top-level test. The bound of the retry task does not reach two
+passes that are each rerun twice, and the unbounded form is left to the
+pipeline task.
+
+The pipeline task reads the harness with ``INDUCTION`` defined, which adds
+the strengthening invariants: the order of the pass pointers (retire, write
+read, write, commit, drain, walk), the drain running only the pass at the
+commit point, the checker's records against the pass records, the V fill
+count in flight, and the failure count of every pass between the commit
+point and the walk. Its induction step still fails on unreachable states,
+so the task is undecided (known issue formal_pipeline).
 
 2.7 Sparse build
 ----------------

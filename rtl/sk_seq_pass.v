@@ -357,7 +357,7 @@ module sk_seq_pass #(
   always @(posedge clk) begin
     if (rst | clear | rewind) begin
       vf_valid_reg    <= 1'b0;
-      vf_ptr_reg      <= rewind ? commit_ptr_reg : {PTR_W{1'b0}};
+      vf_ptr_reg      <= (rst | clear) ? {PTR_W{1'b0}} : commit_ptr_reg;
       vf_next_cb0_reg <= {SK_CB_W{1'b0}};
       vf_chunk_reg    <= 5'd0;
       vf_seq_reg      <= {SEQ_W{1'b0}};
@@ -491,10 +491,13 @@ module sk_seq_pass #(
   // A pass commits at the end of its drain unless a stop has begun or a
   // failure has been charged to it in this attempt. A failure of the drain
   // stage alone repeats the drain from the held accumulator half; the pass
-  // stays at the commit point and the passes behind it keep running.
+  // stays at the commit point and the passes behind it keep running. A
+  // failed drain with no recovery starting is repeated too, so that a late
+  // drain report (one that comes while the repeated command waits) can
+  // never let the next pass's drain commit in its place.
   wire dr_failed = ring_charged[dr_pass_reg] | charge[dr_pass_reg] | dr_lost;
   wire commit_now = dr_busy_reg & dr_done & commit_en & ~dr_failed;
-  wire dr_repeat = dr_end & (dr_fault_reg | drain_fault | dr_lost);
+  wire dr_repeat = dr_end & (dr_fault_reg | drain_fault | dr_lost | (dr_failed & go));
 
   assign commit      = commit_now;
 
@@ -655,7 +658,9 @@ module sk_seq_pass #(
   // A pass's count clears only when that pass commits or its record is
   // written for a new pass. Every report between a failure and the rewind
   // or the repeated drain belongs to the same attempt, so a pass is charged
-  // once per attempt.
+  // once per attempt. A failure reported in the rewind cycle is counted but
+  // leaves the pass uncharged, because no rerun is raised while recovering
+  // and a pass left charged would later be skipped by the commit point.
   wire again = dr_raise_now & dr_again_reg;
 
   always @(posedge clk) begin
@@ -672,7 +677,7 @@ module sk_seq_pass #(
           ring_charged[n] <= 1'b0;
         end else if (charge[n] & ~ring_charged[n]) begin
           if (ring_fails[n] != 2'd3) ring_fails[n] <= ring_fails[n] + 1'b1;
-          ring_charged[n] <= 1'b1;
+          ring_charged[n] <= ~rewind;
         end else if (rewind | (again & (dr_slot == n[RING_AW-1:0]))) begin
           ring_charged[n] <= 1'b0;
         end

@@ -2,14 +2,15 @@
 # sk_seq.sby : sequencer proofs, write order, retry bound and stop time
 # ---------------------------------------------------------------------------
 [tasks]
-order cut_walk cut_fill cut_log bounded bounded_40
-fields cut_walk cut_fill cut_log bounded bounded_48
+order cut_walk cut_fill cut_log plain bounded bounded_40
+fields cut_walk cut_fill cut_log plain bounded bounded_48
 retry cut_walk cut_fill cut_log cut_quiet bounded bounded_32
 reach_third cut_walk cut_fill cut_log cut_quiet cover
-third cut_walk cut_fill cut_log induction
-rerun cut_walk cut_fill cut_log bounded bounded_40
-once cut_fill cut_log bounded bounded_48
-stop cut_walk cut_fill reach
+third cut_walk cut_fill cut_log plain induction
+rerun cut_walk cut_fill cut_log plain bounded bounded_40
+once cut_fill cut_log plain bounded bounded_48
+stop cut_walk cut_fill plain reach
+pipeline cut_walk cut_fill cut_log invariants pipe_induction
 
 [options]
 ~bounded: mode prove
@@ -20,16 +21,19 @@ bounded_48: depth 48
 bounded_32: depth 32
 cover: depth 32
 induction: depth 8
+pipe_induction: depth 4
 timeout 2400
 
 [engines]
 reach: abc pdr
 induction: smtbmc yices
+pipe_induction: smtbmc yices
 bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
-~cut_quiet: read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+plain: read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+invariants: read_slang -D FORMAL -D INDUCTION +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 cut_quiet: read_slang -D FORMAL -D QUIET_CUT +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 prep -top sk_seq_formal
 
@@ -55,6 +59,7 @@ retry:  chformal -cover -remove
 reach_third: chformal -assert -remove
 third:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_third_stops %d
 rerun:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_no_rerun %d
+pipeline: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d */u_seq.u_order_chk.p_commit_clean %d */u_seq.u_order_chk.p_wo_order %d */u_seq.u_order_chk.p_no_rerun %d */u_seq.u_order_chk.p_retry_bound %d
 stop:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_stop_time %d
 
 [files]

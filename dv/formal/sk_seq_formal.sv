@@ -63,14 +63,8 @@ module sk_seq_formal (
   localparam integer C_MAX = 16;  // CB up to 2
   localparam integer K_MAX = 72;  // KB up to 9, two k-groups
 
-  // Cluster answer: cl_pass_done a fixed number of cycles after the last item.
-  // The short-quiet configuration takes a faster cluster, so that every
-  // report still comes before the shortened quiet time ends.
-`ifdef QUIET_CUT
-  localparam integer CL_LAT_MAX = 2;
-`else
+  // Cluster answer: cl_pass_done a fixed number of cycles after the last item
   localparam integer CL_LAT_MAX = 24;
-`endif
 
   // A lane report comes up to this many cycles after the item's write
   localparam integer CL_ERR_LAG = 5;
@@ -279,6 +273,15 @@ module sk_seq_formal (
   end
 
   // =========================================================================
+  // Pass walk
+  // =========================================================================
+  // The walk may be a cut point. It pushes only while the job runs, as the
+  // walk does under its halt input.
+  always_comb begin
+    assume (~u_seq.push_valid | u_seq.go);
+  end
+
+  // =========================================================================
   // Descriptor of a small checked layer
   // =========================================================================
   wire [1:0] desc_op = job_desc[SK_DF_OP+:2];
@@ -436,18 +439,22 @@ module sk_seq_formal (
     assume (~sp_err_valid | (sp_err_src != SK_SRC_ACC_RAM) | (acc_pass_off[3:0] < ring_ahead[3:0]) |
             (ring_ahead == 5'd16));
     assume (cl_pass_done == last_pipe[cl_latency-5'd1]);
-    assume (~cl_err_valid | (cl_age <= 6'(CL_LAT_MAX + CL_ERR_LAG)));
+    assume (~cl_err_valid | (cl_age <= {1'b0, cl_latency} + 6'(CL_ERR_LAG)));
   end
+
+  wire cl_drained = (last_pipe == '0) & (cl_age > {1'b0, cl_latency} + 6'(CL_ERR_LAG));
 
 `ifdef QUIET_CUT
   // =========================================================================
   // Short quiet time
   // =========================================================================
-  // The sequencer's quiet signal is cut free and may rise once the issue has
-  // been idle for QUIET_FORMAL cycles. The design waits 64 cycles, so every
-  // trace of the design is a trace here, and a rerun comes within reach of a
-  // bounded run. QUIET_FORMAL exceeds the latest cluster report.
-  localparam integer QUIET_FORMAL = CL_LAT_MAX + CL_ERR_LAG + 1;
+  // The sequencer's quiet signal is cut free. It may rise only once the
+  // issue has been idle for QUIET_FORMAL cycles and the cluster has nothing
+  // left to report. The design waits 64 cycles, longer than any cluster
+  // report, which the order checker asserts in simulation, so every trace of
+  // the design is a trace here and a rerun comes within reach of a bounded
+  // run.
+  localparam integer QUIET_FORMAL = 8;
 
   logic [3:0] idle_count;
   logic [1:0] rewinds;
@@ -464,12 +471,207 @@ module sk_seq_formal (
   end
 
   always_comb begin
-    assume (~u_seq.quiet | (idle_count == 4'(QUIET_FORMAL)));
+    assume (~u_seq.quiet | ((idle_count == 4'(QUIET_FORMAL)) & cl_drained));
   end
 
   // A third failure after two reruns
   always_comb begin
     cover (~rst & (|u_seq.u_order_chk.third_hit) & (rewinds == 2'd2));
+  end
+`endif
+
+`ifdef INDUCTION
+  // =========================================================================
+  // Strengthening invariants
+  // =========================================================================
+  // Relations between the pass pointers, the checker's records and the
+  // sequencer's command registers, asserted for the induction of the
+  // pipeline task.
+  wire [4:0] p_walk = u_seq.u_pass.walk_ptr_reg;
+  wire [4:0] p_commit = u_seq.u_pass.commit_ptr_reg;
+  wire [4:0] p_retire = u_seq.u_pass.retire_ptr_reg;
+  wire [4:0] p_wo = u_seq.u_pass.wo_ptr_reg;
+  wire [4:0] p_wo_rd = u_seq.u_pass.wo_rd_ptr_reg;
+  wire [4:0] p_dr = u_seq.u_pass.dr_ptr_reg;
+  wire [4:0] p_vf = u_seq.u_pass.vf_ptr_reg;
+
+  wire [4:0] used_walk = p_walk - p_retire;
+  wire [4:0] used_commit = p_commit - p_retire;
+  wire [4:0] used_wo = p_wo - p_retire;
+  wire [4:0] used_wo_rd = p_wo_rd - p_retire;
+  wire [4:0] used_dr = p_dr - p_retire;
+  wire [4:0] used_vf = p_vf - p_retire;
+  wire [4:0] wo_waiting = p_commit - p_wo;
+
+  wire [2:0] seq_state = u_seq.state_reg;
+  wire seq_run = (seq_state == 3'd2);
+  wire dr_busy_q = u_seq.u_pass.dr_busy_reg;
+  wire dr_valid_q = u_seq.u_pass.dr_valid_reg;
+  wire wo_valid_q = u_seq.u_pass.wo_valid_reg;
+  wire [3:0] dr_pass_q = u_seq.u_pass.dr_pass_reg;
+  wire [3:0] dr_slot_q = p_dr[3:0];
+  wire [3:0] wo_slot_q = p_wo[3:0];
+  wire [3:0] commit_slot_q = p_commit[3:0];
+
+  // Pointer order: retire, write read, write, commit, drain, walk
+  always_comb begin
+    if (~rst) begin
+      assert (used_walk <= 5'd16);
+      assert (used_wo_rd <= used_wo);
+      assert (used_wo <= used_commit);
+      assert (used_commit <= used_dr);
+      assert (used_dr <= used_walk);
+      assert (used_commit <= used_vf);
+      assert (used_vf <= used_walk);
+      assert (wo_waiting <= 5'd2);
+      assert ((p_wo - p_wo_rd) <= 5'd1);
+      assert ((p_dr - p_wo_rd) <= 5'd2);
+      assert (u_seq.state_reg <= 3'd5);
+    end
+  end
+
+  // The recovery steps run only while the sequencer recovers, or in the
+  // first cycle of a stop
+  wire [3:0] retry_state = u_seq.u_retry.state_reg;
+  wire seq_halting = (seq_state == 3'd3) | (seq_state == 3'd4);
+
+  always_comb begin
+    if (~rst) begin
+      assert (retry_state <= 4'd8);
+      assert ((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
+    end
+  end
+
+  // V fills in flight and the passes whose fills have all ended
+  wire [4:0] p_vf_chk = u_seq.u_pass.vf_chk_ptr_reg;
+  wire [4:0] used_vf_chk = p_vf_chk - p_retire;
+  wire [1:0] vf_inflight = u_seq.u_pass.vf_inflight;
+  wire [4:0] vf_last_open = 5'(((vf_inflight != 2'd0) & u_seq.u_pass.vf_last_reg)) +
+      5'(((vf_inflight == 2'd2) & u_seq.u_pass.vf_last_next_reg));
+
+  always_comb begin
+    if (~rst) begin
+      assert (vf_inflight <= 2'd2);
+      assert (used_commit <= used_vf_chk);
+      assert (used_vf_chk <= used_vf);
+      assert ((p_vf - p_vf_chk) == vf_last_open);
+      assert (used_dr <= used_vf_chk);
+      assert (~dr_valid_q | (used_dr < used_vf_chk));
+      assert (vf_inflight <= 2'd1);
+      assert ((vf_inflight == 2'd0) | vf_owed);
+      assert (~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
+    end
+  end
+
+  // Every pass between the commit point and the walk has at most two
+  // failures while the job runs
+  for (genvar n = 0; n < 16; n++) begin : g_fail_inv
+    wire [4:0] offset = {1'b0, 4'(n)} - {1'b0, commit_slot_q};
+    wire live = (offset[3:0] < (p_walk - p_commit)) | ((p_walk - p_commit) == 5'd16);
+    always_comb begin
+      if (~rst & u_seq.running & live) assert (u_seq.u_pass.ring_fails[n] <= 2'd2);
+    end
+  end
+
+  // No pass is in flight before a job runs
+  always_comb begin
+    if (~rst & ((seq_state == 3'd0) | (seq_state == 3'd1))) begin
+      assert (~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
+      assert (~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
+    end
+    if (~rst & (seq_state == 3'd1)) begin
+      assert ((p_walk == 5'd0) & (p_commit == 5'd0) & (p_retire == 5'd0) & (p_wo == 5'd0));
+      assert ((p_wo_rd == 5'd0) & (p_dr == 5'd0) & (p_vf == 5'd0) & (p_vf_chk == 5'd0));
+    end
+  end
+
+  // Harness bookkeeping follows the pointers until a timeout abandons the
+  // write client
+  logic abandoned;
+
+  always_ff @(posedge clk) begin
+    if (rst | u_seq.job_accept) abandoned <= 1'b0;
+    else if (bus_timeout) abandoned <= 1'b1;
+  end
+
+  always_comb begin
+    if (~rst) begin
+      assert (~wo_owed | (p_wo != p_wo_rd));
+      assert (retire_owed <= {1'b0, p_wo_rd - p_retire});
+    end
+  end
+
+  always_comb begin
+    if (~rst & abandoned) begin
+      assert ((seq_state == 3'd4) | (seq_state == 3'd0));
+      assert (~wo_valid_q);
+    end
+  end
+
+  always_comb begin
+    if (~rst & ~abandoned) begin
+      assert (wo_owed == (p_wo != p_wo_rd));
+      assert (retire_owed == {1'b0, p_wo_rd - p_retire});
+      assert (dr_owed | ~dr_busy_q);
+      assert (~dr_owed | ~dr_valid_q | ~dr_busy_q);
+    end
+  end
+
+  // The drain runs the pass at the commit point. A drain that ended without
+  // commit or repeat leaves the drain pointer one ahead only while the
+  // sequencer is not running.
+  always_comb begin
+    if (~rst) begin
+      assert (~dr_busy_q | ((p_dr - 5'd1) == p_commit));
+      assert (~dr_busy_q | (dr_pass_q == commit_slot_q));
+      assert (~dr_valid_q | (p_dr == p_commit));
+      assert (~dr_busy_q | ~dr_valid_q);
+      assert (dr_busy_q | dr_valid_q | (p_dr == p_commit) | ~seq_run);
+    end
+  end
+
+  // Checker records match the ring
+  always_comb begin
+    if (~rst) begin
+      assert (u_seq.u_order_chk.wait_count == wo_waiting[1:0]);
+      assert (u_seq.u_order_chk.wait_wr == p_commit[0]);
+      assert (u_seq.u_order_chk.wait_rd == p_wo[0]);
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_wait_inv
+    wire [4:0] pass_index = p_wo + 5'(k);
+    wire [3:0] pass_slot = pass_index[3:0];
+    always_comb begin
+      if (~rst & (5'(k) < wo_waiting)) begin
+        assert (u_seq.u_order_chk.wait_half[pass_index[0]] == pass_index[0]);
+        assert (u_seq.u_order_chk.wait_ntiles[pass_index[0]] == u_seq.u_pass.ring_ntiles[pass_slot]);
+        assert (u_seq.u_order_chk.wait_kb0[pass_index[0]] == u_seq.u_pass.ring_kb0[pass_slot]);
+        assert (u_seq.u_order_chk.wait_nkb[pass_index[0]] == u_seq.u_pass.ring_nkb[pass_slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (~rst & dr_busy_q) begin
+      assert (u_seq.u_order_chk.drain_half == dr_pass_q[0]);
+      assert (u_seq.u_order_chk.drain_ntiles == u_seq.u_pass.ring_ntiles[dr_pass_q]);
+      assert (u_seq.u_order_chk.drain_kb0 == u_seq.u_pass.ring_kb0[dr_pass_q]);
+      assert (u_seq.u_order_chk.drain_nkb == u_seq.u_pass.ring_nkb[dr_pass_q]);
+    end
+    if (~rst & dr_valid_q) begin
+      assert (u_seq.u_pass.dr_half_reg == p_dr[0]);
+      assert (u_seq.u_pass.dr_ntiles_reg == u_seq.u_pass.ring_ntiles[dr_slot_q]);
+      assert (u_seq.u_pass.dr_kb0_reg == u_seq.u_pass.ring_kb0[dr_slot_q]);
+      assert (u_seq.u_pass.dr_nkb_reg == u_seq.u_pass.ring_nkb[dr_slot_q]);
+    end
+    if (~rst & wo_valid_q) begin
+      assert (p_wo != p_commit);
+      assert (u_seq.u_pass.wo_stg_half_reg == p_wo[0]);
+      assert (u_seq.u_pass.wo_ntiles_reg == u_seq.u_pass.ring_ntiles[wo_slot_q]);
+      assert (u_seq.u_pass.wo_kb0_reg == u_seq.u_pass.ring_kb0[wo_slot_q]);
+      assert (u_seq.u_pass.wo_nkb_reg == u_seq.u_pass.ring_nkb[wo_slot_q]);
+    end
   end
 `endif
 
