@@ -889,10 +889,10 @@ order        A write-out only of a committed pass; at      abc bmc3, depth 40: p
              most two committed passes wait; no commit     before the fixes below,
              of a drain with an output-unit report or      not run since
              after a stop
-fields       Write-outs in commit order, each with the     abc bmc3, depth 48: failed
-             fields of its own drain                       at depth 44 (cause below),
-                                                           not run to its end since
-                                                           the fixes (known issue)
+fields       Write-outs in commit order, each with the     abc bmc3, depth 48: passes
+             fields of its own drain                       after the fixes below (4
+                                                           min 1 s); it failed at
+                                                           depth 44 before them
 rerun        Every V fill and drain is of a pass between   abc bmc3, depth 40: passed
              the commit point and the walk, so no          before the fixes, not run
              committed or written pass runs again          since
@@ -948,7 +948,9 @@ read, write, commit, drain, walk), the drain running only the pass at the
 commit point, the checker's records against the pass records, the V fill
 count in flight, and the failure count of every pass between the commit
 point and the walk. Its induction step still fails on unreachable states,
-so the task is undecided (known issue formal_pipeline).
+so the task is undecided (known issue formal_pipeline). A depth of 48 with
+the full quiet time reaches no rerun, so the bounded fields result does not
+cover reruns either.
 
 2.7 Sparse build
 ----------------

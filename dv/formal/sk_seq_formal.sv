@@ -525,7 +525,6 @@ module sk_seq_formal (
       assert (used_vf <= used_walk);
       assert (wo_waiting <= 5'd2);
       assert ((p_wo - p_wo_rd) <= 5'd1);
-      assert ((p_dr - p_wo_rd) <= 5'd2);
       assert (u_seq.state_reg <= 3'd5);
     end
   end
@@ -539,6 +538,7 @@ module sk_seq_formal (
     if (~rst) begin
       assert (retry_state <= 4'd8);
       assert ((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
+      assert ((retry_state <= 4'd1) | (~dr_busy_q & ~dr_valid_q));
     end
   end
 
@@ -570,6 +570,17 @@ module sk_seq_formal (
     wire live = (offset[3:0] < (p_walk - p_commit)) | ((p_walk - p_commit) == 5'd16);
     always_comb begin
       if (~rst & u_seq.running & live) assert (u_seq.u_pass.ring_fails[n] <= 2'd2);
+    end
+  end
+
+  // A stop seen at the ports, or a drain report, keeps its pass from
+  // committing
+  always_comb begin
+    if (~rst) begin
+      assert (~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
+      assert (~dr_busy_q | u_seq.u_order_chk.drain_owed);
+      assert (~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
+      assert (~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
     end
   end
 
@@ -605,11 +616,14 @@ module sk_seq_formal (
     if (~rst & abandoned) begin
       assert ((seq_state == 3'd4) | (seq_state == 3'd0));
       assert (~wo_valid_q);
+      assert ((retire_owed == 5'd0) & ~wo_owed);
     end
   end
 
   always_comb begin
     if (~rst & ~abandoned) begin
+      assert ((p_dr - p_wo_rd) <= 5'd2);
+      assert (~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
       assert (wo_owed == (p_wo != p_wo_rd));
       assert (retire_owed == {1'b0, p_wo_rd - p_retire});
       assert (dr_owed | ~dr_busy_q);
