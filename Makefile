@@ -50,7 +50,10 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
 
 # Top-level tests of the sparse build
 TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
-                    sparse_format sparse_retry sparse_reset sparse_target
+                    sparse_format sparse_retry sparse_reset sparse_target \
+                    sparse_head_group sparse_head_repair sparse_head_stop sparse_head_deep \
+                    sparse_lane_last sparse_acc_group sparse_wrap sparse_space sparse_conv1_limits \
+                    sparse_recovery_cost sparse_campaign
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse formal clean
 

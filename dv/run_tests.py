@@ -75,6 +75,18 @@ SEEDS = {
     "sparse_target": [("larkspur", 463), ("foxglove", 467), ("campion", 479)],
     "sparse_retry": [("bramble", 487), ("briar", 491)],
     "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
+    "sparse_campaign": [("chanterelle", 509)],
+    "sparse_recovery_cost": [("morel", 521)],
+    "sparse_head_group": [("puffball", 523), ("inkcap", 541)],
+    "sparse_head_repair": [("blewit", 547), ("parasol", 557)],
+    "sparse_head_stop": [("oyster", 563), ("shiitake", 569)],
+    "sparse_head_deep": [("porcini", 571), ("truffle", 577)],
+    "sparse_lane_last": [("cep", 587), ("russula", 593)],
+    "sparse_acc_group": [("milkcap", 599), ("amanita", 601)],
+    "sparse_wrap": [("bolete", 607)],
+    "sparse_space": [("stinkhorn", 613), ("earthstar", 617)],
+    "sparse_space_long": [("jellyear", 619)],
+    "sparse_conv1_limits": [("enoki", 631)],
 }
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent

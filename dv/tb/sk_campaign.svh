@@ -32,9 +32,13 @@ typedef enum int {
   SK_FLIP_XFORM_WT,
   SK_FLIP_OUT_XFORM,
   SK_FLIP_OUT_CHECK,
+  SK_FLIP_WALKER,
+  SK_FLIP_DECODER,
   SK_FLIP_RAM_ACT,
   SK_FLIP_RAM_V,
+  SK_FLIP_RAM_GUEST_V,
   SK_FLIP_RAM_WT,
+  SK_FLIP_RAM_LIST,
   SK_FLIP_RAM_ACC,
   SK_FLIP_RAM_STG
 } sk_flip_class_e;
@@ -42,7 +46,8 @@ typedef enum int {
 typedef enum int {
   SK_STAGE_FILL,
   SK_STAGE_ACC,
-  SK_STAGE_DRAIN
+  SK_STAGE_DRAIN,
+  SK_STAGE_LOAD
 } sk_stage_e;
 
 // The first five are counted; the last three are not part of the campaign
@@ -68,11 +73,15 @@ class sk_flip;
   sk_stage_e       stage;
   longint unsigned delay;
 
-  // register site, or RAM word; array of a cluster site, else -1
+  // register site, or RAM word; array of a cluster site, else -1. A word
+  // found through VPI has its RAM index, and with any_address it takes the
+  // address of the write that fires it.
   int              reg_index          = -1;
   int              array              = -1;
   int              bit_index;
   sk_fault_site    word;
+  int              ram_index          = -1;
+  bit              any_address;
   int unsigned     write_target;
   int unsigned     writes_seen;
   bit              watching;
@@ -130,6 +139,8 @@ class sk_flip;
   endfunction
 endclass
 
+typedef class sk_sparse_campaign;
+
 // ---------------------------------------------------------------------------
 // Campaign
 // ---------------------------------------------------------------------------
@@ -160,7 +171,7 @@ class sk_campaign extends sk_tests;
     bit [95:0]   tile_x;
   } sk_fill_t;
 
-  localparam int unsigned Classes = 22;
+  localparam int unsigned Classes = 27;
   localparam int unsigned FlipTarget = 2000;
   localparam int unsigned Conv1FlipTarget = 300;
   localparam int unsigned TargetJobs = 2;
@@ -184,18 +195,20 @@ class sk_campaign extends sk_tests;
   localparam int unsigned SrcWtRam = 18;
   localparam int unsigned SrcAccRam = 19;
   localparam int unsigned SrcStgRam = 20;
+  localparam int unsigned SrcListRam = 27;
   localparam int unsigned SrcInXform = 22;
   localparam int unsigned SrcOutXform = 23;
   localparam int unsigned SrcAccTag = 25;
   localparam int unsigned SrcSeq = 26;
   localparam int unsigned KindLane = 0;
   localparam int unsigned KindVpar = 1;
+  localparam int unsigned KindCount = 4;
 
   // Share of the flips per site class, in percent: array registers 50,
   // transform pipelines and their checks 25, RAM words 25. Inside a class
   // every bit of every register is equally likely; a RAM flip takes a random
   // bit of a random word that the pass reads after the flip.
-  static function int unsigned class_share(int kind);
+  virtual function int unsigned class_share(int kind);
     case (kind)
       SK_FLIP_PE_PSUM:        return 8;
       SK_FLIP_PE_PROD:        return 5;
@@ -218,7 +231,8 @@ class sk_campaign extends sk_tests;
       SK_FLIP_RAM_V:          return 5;
       SK_FLIP_RAM_WT:         return 5;
       SK_FLIP_RAM_ACC:        return 5;
-      default:                return 5;
+      SK_FLIP_RAM_STG:        return 5;
+      default:                return 0;
     endcase
   endfunction
 
@@ -241,9 +255,13 @@ class sk_campaign extends sk_tests;
       SK_FLIP_XFORM_WT:       return "weight transform";
       SK_FLIP_OUT_XFORM:      return "output transform";
       SK_FLIP_OUT_CHECK:      return "output checks";
+      SK_FLIP_WALKER:         return "list walkers";
+      SK_FLIP_DECODER:        return "sparse decoder";
       SK_FLIP_RAM_ACT:        return "activation RAM";
       SK_FLIP_RAM_V:          return "V RAM";
+      SK_FLIP_RAM_GUEST_V:    return "guest V RAM";
       SK_FLIP_RAM_WT:         return "weight RAM";
+      SK_FLIP_RAM_LIST:       return "block list RAM";
       SK_FLIP_RAM_ACC:        return "accumulator RAM";
       default:                return "staging RAM";
     endcase
@@ -263,6 +281,8 @@ class sk_campaign extends sk_tests;
   sk_flip          counted           [      $];
   int unsigned     tally             [Classes] [8];
   int unsigned     not_counted       [      8];
+  int unsigned     class_left        [Classes] [8];
+  int unsigned     class_unfired     [Classes];
   int unsigned     jobs;
   int unsigned     flip_serial;
   int unsigned     stray_corrections;
@@ -294,6 +314,7 @@ class sk_campaign extends sk_tests;
   longint unsigned corr_seen;
   bit              quiet;
   longint unsigned last_drain;
+  longint unsigned load_start;
 
   function new(sk_env environment);
     super.new(environment);
@@ -301,8 +322,13 @@ class sk_campaign extends sk_tests;
 
   static task dispatch(sk_env environment, string name, output bit found);
     sk_campaign campaign;
-    found = name == "fault_campaign" || name == "conv1_campaign";
+    found = name == "fault_campaign" || name == "conv1_campaign" || name == "sparse_campaign";
     if (!found) return;
+    if (name == "sparse_campaign") begin
+      sk_sparse_campaign sparse = new(environment);
+      sparse.sparse_campaign();
+      return;
+    end
     campaign = new(environment);
     if (name == "conv1_campaign") begin
       campaign.run_name    = name;
@@ -339,7 +365,7 @@ class sk_campaign extends sk_tests;
     return text;
   endfunction
 
-  function sk_flip_class_e cluster_class(string name);
+  virtual function sk_flip_class_e cluster_class(string name);
     string reg_name = leaf(name);
     int    col = index_after(name, "g_col");
 
@@ -367,7 +393,7 @@ class sk_campaign extends sk_tests;
 
   // Lists every register of the target units through VPI and sorts it into
   // its class; a unit without registers fails the campaign
-  function bit scan_sites();
+  virtual function bit scan_sites();
     string scopes[5] = '{
         "sk_tb_top.u_dut.u_cluster",
         "sk_tb_top.u_dut.u_xform.u_in",
@@ -399,6 +425,7 @@ class sk_campaign extends sk_tests;
 
     // +SITES lists every register with its class
     for (int kind = 0; kind < int'(SK_FLIP_RAM_ACT); kind++) begin
+      if (class_share(kind) == 0) continue;
       sk_report::note($sformatf(
                       "campaign: %-22s %5d registers, %7d bits",
                       class_name(
@@ -423,7 +450,7 @@ class sk_campaign extends sk_tests;
         );
     end
     for (int kind = 0; kind < int'(SK_FLIP_RAM_ACT); kind++) begin
-      if (class_bits[kind] == 0) begin
+      if (class_share(kind) != 0 && class_bits[kind] == 0) begin
         sk_report::fail($sformatf("campaign: no register in class %s", class_name(kind)));
         return 0;
       end
@@ -432,7 +459,7 @@ class sk_campaign extends sk_tests;
   endfunction
 
   // Position of a cluster site, from its g_array index
-  function void place_site(sk_flip flip);
+  virtual function void place_site(sk_flip flip);
     if (find(flip.site, "u_cluster.") >= 0) flip.array = index_after(flip.site, "g_array");
   endfunction
 
@@ -457,7 +484,7 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // Flip plan
   // -------------------------------------------------------------------------
-  static function sk_stage_e stage_of(sk_flip_class_e kind);
+  virtual function sk_stage_e stage_of(sk_flip_class_e kind);
     case (kind)
       SK_FLIP_XFORM_IN, SK_FLIP_XFORM_IN_CHECK, SK_FLIP_RAM_ACT, SK_FLIP_RAM_V:
       return SK_STAGE_FILL;
@@ -498,7 +525,7 @@ class sk_campaign extends sk_tests;
   // weight path flip needs a pass of two blocks or more, because the rows of
   // a pass's first block are transformed during the pass before; 0 means
   // that it cannot be aimed.
-  function longint unsigned draw_delay(sk_flip flip, sk_pass_t pass, output bit aimed);
+  virtual function longint unsigned draw_delay(sk_flip flip, sk_pass_t pass, output bit aimed);
     longint unsigned ncb = job.cb_count;
     longint unsigned nkb = pass.nkb;
     longint unsigned ntiles = pass.ntiles;
@@ -526,7 +553,7 @@ class sk_campaign extends sk_tests;
 
   // One flip per pass. A class that cannot be aimed at a short pass is
   // drawn again.
-  function void plan_job();
+  virtual function void plan_job();
     job_flips.delete();
     pass_flip = new[job_passes.size()];
     for (int p = 0; p < job_passes.size(); p++) begin
@@ -579,7 +606,7 @@ class sk_campaign extends sk_tests;
   endfunction
 
   // Picks the word of a RAM flip when its pass reaches the stage
-  function void place_word(sk_flip flip);
+  virtual function void place_word(sk_flip flip);
     sk_pass_t    pass = job_passes[flip.pass];
     int unsigned slot = $urandom_range(0, pass.ntiles - 1);
     int unsigned kb = $urandom_range(0, pass.nkb - 1);
@@ -660,6 +687,7 @@ class sk_campaign extends sk_tests;
     corr_seen      = 0;
     quiet          = 0;
     last_drain     = 0;
+    load_start     = 0;
   endfunction
 
   // Interface events at the top level, sampled on the falling edge for the
@@ -668,7 +696,7 @@ class sk_campaign extends sk_tests;
   // V fill of a pass that was filled before marks the rewind, and the
   // accumulate and drain starts that follow belong to that pass and the ones
   // after it.
-  function void sample_events();
+  virtual function void sample_events();
     if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
       sk_fill_t fill;
       int       pass;
@@ -730,9 +758,10 @@ class sk_campaign extends sk_tests;
   // because the recovery abandons it
   function bit stage_started(sk_flip flip, output longint unsigned start);
     case (flip.stage)
-      SK_STAGE_FILL: start = fill_start[flip.pass];
-      SK_STAGE_ACC:  start = acc_start[flip.pass];
-      default:       start = drain_start[flip.pass];
+      SK_STAGE_FILL:  start = fill_start[flip.pass];
+      SK_STAGE_ACC:   start = acc_start[flip.pass];
+      SK_STAGE_DRAIN: start = drain_start[flip.pass];
+      default:        start = load_start;
     endcase
     return start != 0 && start > last_detection;
   endfunction
@@ -741,7 +770,7 @@ class sk_campaign extends sk_tests;
     flip.fired = 1;
     flip.cycle = env.sys.cycle;
     if (flip.is_ram()) begin
-      fault.flip(flip.word);
+      flip_word(flip);
       flip.bad = 1;
     end else if (sk_flip_bit(flip.reg_index, flip.bit_index) < 0) begin
       sk_report::fail($sformatf(
@@ -778,13 +807,19 @@ class sk_campaign extends sk_tests;
       end
 
       if (flip.watching) begin
-        fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
-        if (wr && waddr == flip.word.addr && ++flip.writes_seen == flip.write_target)
+        word_access(flip, rd, wr, raddr, waddr);
+        if (wr && (flip.any_address || waddr == flip.word.addr)
+            && ++flip.writes_seen == flip.write_target) begin
+          if (flip.any_address) begin
+            flip.word.addr = waddr;
+            flip.site      = flip.word.describe();
+          end
           flip.flip_next = 1;
+        end
         continue;
       end
       if (flip.word != null || !stage_started(flip, start)) continue;
-      if (env.sys.cycle > start + flip.delay + FireSlack) continue;
+      if (env.sys.cycle > start + flip.delay + FireSlack || !may_fire(flip)) continue;
       if (env.sys.cycle < start + flip.delay
           && !(flip.stage == SK_STAGE_FILL && last_filled > flip.pass))
         continue;
@@ -812,7 +847,7 @@ class sk_campaign extends sk_tests;
       sk_read_t read;
 
       if (!flip.bad) continue;
-      fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
+      word_access(flip, rd, wr, raddr, waddr);
       if (rd && raddr == flip.word.addr) begin
         flip.reads++;
         read.flip  = flip;
@@ -866,7 +901,7 @@ class sk_campaign extends sk_tests;
   // transform, and the output transform or a drained position for the
   // output unit. The sequencer's progress bound names no unit and is taken
   // for any site.
-  static function bit site_fits(sk_flip flip, int unsigned source, int unsigned kind);
+  virtual function bit site_fits(sk_flip flip, int unsigned source, int unsigned kind);
     bit any_array = source < Arrays;
     if (source == SrcSeq) return 1;
     case (flip.kind)
@@ -955,11 +990,15 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // One job
   // -------------------------------------------------------------------------
+  virtual function void campaign_passes(sk_layer layer, output sk_pass_t passes[$]);
+    layer_passes(layer, passes);
+  endfunction
+
   function void index_passes();
     int unsigned side = tile_pixels(job);
     int unsigned tiles_y = (job.ho + side - 1) / side;
     job_tiles_x = (job.wo + side - 1) / side;
-    layer_passes(job, job_passes);
+    campaign_passes(job, job_passes);
     job_pass_of = new[tiles_y * job_tiles_x];
     foreach (job_pass_of[i]) job_pass_of[i] = -1;
     foreach (job_passes[p]) begin
@@ -1099,7 +1138,7 @@ class sk_campaign extends sk_tests;
     missing  = new[job_passes.size()];
     repeated = new[job_passes.size()];
     written  = new[job_passes.size()];
-    if (!run_model(layer)) return;
+    if (!campaign_model(layer)) return;
     for (int unsigned y = 0; y < layer.ho; y++) begin
       for (int unsigned x = 0; x < layer.wo; x++) begin
         bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
@@ -1167,7 +1206,10 @@ class sk_campaign extends sk_tests;
 
       // undo a flip that no write removed, so that no later job reads it
       if (flip.bad) restore(flip);
-      if (!flip.fired) continue;
+      if (!flip.fired) begin
+        class_unfired[flip.kind]++;
+        continue;
+      end
 
       judged = result == sk_reg::result_ok || (flip.pass < written.size() && written[flip.pass]);
       if (flip.missed()) flip.outcome = SK_OUTCOME_MISSED;
@@ -1180,8 +1222,10 @@ class sk_campaign extends sk_tests;
 
       if (flip.outcome > SK_OUTCOME_MISSED) begin
         not_counted[flip.outcome]++;
+        class_left[flip.kind][flip.outcome]++;
       end else if (counted.size() >= flip_target) begin
         not_counted[SK_OUTCOME_SPARE]++;
+        class_left[flip.kind][SK_OUTCOME_SPARE]++;
         continue;
       end else begin
         counted.push_back(flip);
@@ -1207,9 +1251,45 @@ class sk_campaign extends sk_tests;
   endtask
 
   task restore(sk_flip flip);
-    fault.flip(flip.word);
+    flip_word(flip);
     flip.bad = 0;
   endtask
+
+  // RAM words: sk_fault's paths, or a RAM found through VPI
+  function void word_access(sk_flip flip, output bit rd, output bit wr, output int raddr,
+                            output int waddr);
+    int read;
+    int write;
+    if (flip.ram_index < 0) begin
+      fault.ram_access(flip.word.kind, flip.word.unit, flip.word.half, rd, wr, raddr, waddr);
+      return;
+    end
+    void'(sk_ram_access(flip.ram_index, read, write, raddr, waddr));
+    rd = read == 1;
+    wr = write == 1;
+  endfunction
+
+  task flip_word(sk_flip flip);
+    if (flip.ram_index < 0) begin
+      fault.flip(flip.word);
+      return;
+    end
+    foreach (flip.word.bits[i]) begin
+      if (sk_ram_flip(flip.ram_index, flip.word.addr, flip.word.bits[i]) < 0)
+        sk_report::fail($sformatf("campaign: VPI refused a flip of %s", flip.site));
+    end
+    sk_report::note($sformatf("fault: flipped %s at cycle %0d", flip.site, env.sys.cycle));
+  endtask
+
+  // Hook for a flip whose stage can end before its aim
+  virtual function bit may_fire(sk_flip flip);
+    return 1;
+  endfunction
+
+  // Reference outputs of a campaign job into model_out
+  virtual function bit campaign_model(sk_layer layer);
+    return run_model(layer);
+  endfunction
 
   static function string outcome_name(sk_outcome_e outcome);
     case (outcome)
@@ -1298,6 +1378,7 @@ class sk_campaign extends sk_tests;
                     ));
     for (int kind = 0; kind < Classes; kind++) begin
       int unsigned sum = 0;
+      if (class_share(kind) == 0) continue;
       for (int o = 0; o < 5; o++) begin
         sum += tally[kind][o];
         totals[o] += tally[kind][o];
@@ -1316,6 +1397,23 @@ class sk_campaign extends sk_tests;
                       ));
     end
     missed_count = totals[SK_OUTCOME_MISSED];
+
+    // drawn flips left out, per class and reason
+    sk_report::note("campaign: drawn flips not counted, per site class");
+    sk_report::note($sformatf("  %-22s %9s %10s %10s %10s", "class", "not fired", "unresolved",
+                              "never read", "spare"));
+    for (int kind = 0; kind < Classes; kind++) begin
+      if (class_share(kind) == 0) continue;
+      $display("MEASURE %s not counted %-22s not fired %4d, unresolved %4d, never read %4d, spare %4d",
+               run_name, class_name(kind), class_unfired[kind],
+               class_left[kind][SK_OUTCOME_UNRESOLVED], class_left[kind][SK_OUTCOME_UNREAD],
+               class_left[kind][SK_OUTCOME_SPARE]);
+    end
+    sk_report::note("  not fired: the aim passed during a recovery, the stage never started");
+    sk_report::note("  again, or a RAM word waited for a write that did not come");
+    sk_report::note("  unresolved: the pass was discarded or rerun for another flip");
+    sk_report::note("  never read: the flipped RAM word was overwritten or left unread");
+    sk_report::note("  spare: fired after the campaign had its flips");
     covered = 100.0 * real'(counted.size() - missed_count) / real'(counted.size());
 
     sk_report::note("campaign: missed flips (site, bit, cycle, layer, effect)");
@@ -1346,3 +1444,5 @@ class sk_campaign extends sk_tests;
                      ));
   endfunction
 endclass
+
+`include "sk_sparse_campaign.svh"

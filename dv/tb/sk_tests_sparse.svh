@@ -14,6 +14,17 @@
       "sparse_target":      sparse_target();
       "sparse_retry":       sparse_retry();
       "sparse_reset":       sparse_reset();
+      "sparse_recovery_cost": sparse_recovery_cost();
+      "sparse_head_group":  sparse_head_group();
+      "sparse_head_repair": sparse_head_repair();
+      "sparse_head_stop":   sparse_head_stop();
+      "sparse_head_deep":   sparse_head_deep();
+      "sparse_lane_last":   sparse_lane_last();
+      "sparse_acc_group":   sparse_acc_group();
+      "sparse_wrap":        sparse_wrap();
+      "sparse_space":       sparse_space();
+      "sparse_space_long":  sparse_space_long();
+      "sparse_conv1_limits": sparse_conv1_limits();
       default:              found = 1'b0;
     endcase
   endtask
@@ -693,3 +704,7 @@
     jobs.push_back(after);
     run_jobs(jobs, 3);
   endtask
+
+  `include "sk_tests_sparse_walk.svh"
+  `include "sk_tests_sparse_cost.svh"
+  `include "sk_tests_sparse_space.svh"

@@ -871,3 +871,27 @@ def test_balance_target_rates(capsys):
         uneven += loads.max() > 26
     with capsys.disabled():
         print(f"\nsparse target masks: {masks}, ring prefix sum invalid {invalid}, largest count above 26 {uneven}")
+
+
+@pytest.mark.parametrize("lanes", [1, 8])
+def test_sparse_lane_sum_bound(lanes):
+    # Every input -128 gives V = -512 at position 5 of every tile, and U =
+    # -2,048 there makes each product +2^20. Position 5 of all 256 cbs
+    # needs 256 blocks on arrays 5 and 6 and breaks the 64-block limit, so
+    # the largest legal lane sum is 128 blocks x 8 channels x 2^20 = 2^30.
+    c, k = 2048, 8
+    u = np.zeros((k, c, 4, 4), dtype=np.int16)
+    u[:lanes, :, 1, 1] = -2048
+    occ = np.full((1, 256), 1 << 5, dtype=np.uint16)
+    guest = np.zeros_like(occ)
+    guest[0, 1::2] = 1 << 5
+    sparse_stream_fails(c, k, skmodel.pack_sparse(u, occ, guest), "overflow")
+
+    occ[0, 128:] = 0
+    guest[0, 128:] = 0
+    assert skmodel.array_blocks(c, k, occ, guest)[0].sum(axis=0)[5:7].tolist() == [64, 64]
+    x = np.full((4, 4, c), -128, dtype=np.int8)
+    par = skmodel.pack_params(np.zeros(k), np.ones(k), np.zeros(k))
+    acc = skmodel.sparse_layer(skmodel.OP_3X3_PAD1, 0, x, skmodel.pack_sparse(u, occ, guest), par)[1]
+    assert (acc[:, :, :lanes] == 2**30 // 4).all()
+    assert (acc[:, :, lanes:] == 0).all()
