@@ -983,6 +983,59 @@ sparse_reset                           A reset with a sparse job's reads in flig
                                        one with its writes in flight, an access in the
                                        first cycle after each, the reset state, then a
                                        sparse job to its end
+sparse_head_group (DR-18)              16x16x64 to 128, pad 1: two k-groups whose
+                                       first list entries name different cbs in
+                                       most arrays (kb 0 stores every position of
+                                       cb 0, k-group 1 stores nothing in cb 0), some
+                                       on a different slot: exact, no log entry
+sparse_head_repair (DR-18)             A double error in list entry 0, 1 or 3 of one
+                                       array, flipped in mid-pass so that the walker
+                                       reads it ahead: logged (source 27, kind 5),
+                                       OK, exact
+sparse_head_stop (DR-18)               A job aborted in mid-pass and one stopped by
+                                       FAULT (a lane flip in every attempt of array
+                                       6), each followed by a job whose lists start
+                                       at other cbs: the stop status, then exact
+sparse_head_deep (DR-18)               3x3 layers with C from 513 to 2,048 (one kb per
+                                       k-group, many chunks per pass, an empty chunk,
+                                       first entries of k-groups 0 and 1 on different
+                                       cbs): exact
+sparse_lane_last (DR-17)               16x16x64 to 64 with 410 random blocks (25 or
+                                       26 per array): a partial sum flip in the last
+                                       block of the array with the most blocks while
+                                       the others wait: lane failure logged, OK, exact
+sparse_acc_group (DR-19)               16x16x64 to 128: a double error in an
+                                       accumulator word of the last pass of k-group 0,
+                                       flipped as the drain reads it: logged (source
+                                       19, kind 5), OK, exact
+sparse_wrap (DR-21)                    C = 2,048, every input -128, U = -2,048 at
+                                       position 5 with guest marks alternating by cb:
+                                       all 256 cbs stored ends with BAD_WEIGHTS (model
+                                       and block), 128 cbs on lane 0 and on all eight
+                                       lanes end OK and exact, lane 0 cancelled to 0
+sparse_space                           Layers at the corners of the legal space with
+                                       small H and W (C to 2,048, K 4,096, H to 300,
+                                       no block, every block, 1x1 at C = 512 and K =
+                                       4,096), occupancy drawn per cb: exact. The
+                                       three stream errors at C above 1,100 and a 1x1
+                                       layer with C above 512 end with BAD_WEIGHTS
+sparse_space_long                      Outside CI: 200 to 300 pixels square, 56x56 at
+                                       C = 1,024, 12x12 at C = 2,048 and at K = 512,
+                                       and a wide 1x1 layer: exact
+sparse_conv1_limits                    The 1x1 size limits of conv1_limits on the
+                                       sparse build (one pixel, C = 2,048, rows of
+                                       4,096 pixels, K = 4,096): OK and exact
+sparse_recovery_cost (DR-8, DR-20)     Sparse target layer, memory latency 40 and no
+                                       backpressure: a V write flip, a partial sum
+                                       flip, a staging, weight bank and block list
+                                       double error, each in its own job about 40
+                                       passes in: logged, OK, exact, and added cycles
+                                       against a clean job at most two passes (4
+                                       cycles per block of the busiest array) plus a
+                                       refetch (read latency, 32 beats and 16 cycles)
+sparse_campaign                        500 random single-bit flips during sparse jobs
+                                       (section 2.8): at least 99% corrected, detected
+                                       or harmless
 =====================================  ===============================================
 
 The dense figure of sparse_target is the job cycle count that dense_target
@@ -996,6 +1049,72 @@ been accepted, when every block list and weight bank word of the single
 k-group is read again by every later pass. Word 0 of every guest V RAM is
 flipped once word 0 of the first has been written after that, so the array
 that next reads a guest word of cb 0 and tile 0 finds the error.
+
+2.8 Sparse fault campaign
+-------------------------
+
+``sparse_campaign`` runs the flips of section 2.5 on the sparse build, with
+the same classes of outcome, the same rules of attribution and the same
+printed list of misses, and stops at 500 counted flips. The jobs are small
+random sparse layers (H and W from 6 to 24, C and K from 1 to 24, 20 to 95% of
+blocks stored, one layer in eight a 1x1 layer, one in four with transformed
+int8 filters) and every 25th job a 16x16x64 to 64 layer with 40% of its blocks,
+whose lists hold about 26 blocks per array. Every layer has one k-group and one
+chunk per pass. A sparse pass holds the next 4 tiles of its region, and the
+campaign fails when a V fill names tiles or a tile count outside its plan. The
+accumulate stage of a pass starts when its chunk command is taken (``sw_*``).
+A command whose pass record matches a pass still in flight is that pass's
+rerun.
+
+``dv/tb/sk_sparse.vlt`` also makes the registers of sk_sparse_walk and of the
+sparse decoder public. The sparse RAMs are found through VPI by their place in
+the hierarchy, and a V, accumulator or staging flip goes into the word of the
+n-th write of its half after the stage starts, n drawn over the writes that
+the pass makes. A weight bank or list flip goes into a word of the k-group's
+list length (``sd_len``) during accumulate. One job in five carries a single
+decoder flip during its k-group load and no other flip, so that every effect
+of the job belongs to it, and a decoder flip whose aim falls after the load
+ends is not fired. The classes that differ from section 2.5 are listed below.
+
+==========================  =====  =========================================  ==========
+Class                       Share  Registers or words                         Stage
+==========================  =====  =========================================  ==========
+PE registers (7 classes)    27%    As in section 2.5                          Accumulate
+Checksum column             3%     As in section 2.5                          Accumulate
+Skew, deskew, accumulate    11%    As in section 2.5, with array checks       Accumulate
+List walkers                9%     sk_sparse_walk                             Accumulate
+Sparse decoder              4%     sk_sparse_dec and its table and block      K-group load
+                                   units
+Input transform, sum check  7%     As in section 2.5                          V fill
+Output transform, checks    7%     As in section 2.5                          Drain
+Activation RAM              3%     As in section 2.5                          V fill
+V RAM, home                 4%     Word written by the pass's V fill          V fill
+V RAM, guest                5%     Word written by the pass's V fill          V fill
+Weight bank RAM             6%     Word of one block of the array's list      Accumulate
+Block list RAM              5%     Entry within the array's list length       Accumulate
+Accumulator RAM             6%     Word written by the pass, home or guest    Accumulate
+Staging RAM                 3%     Word written by the pass's drain           Drain
+==========================  =====  =========================================  ==========
+
+A flip in an array site is aimed at the 4 cycles per block of its own array,
+after 9 cycles from the command to PE (0, 0) plus the PE's skew (27 cycles for
+the accumulate stage). A walker flip may be reported by its array, the array
+before it, the accumulate address check or the list, bank or V RAM, and a
+decoder flip by any array, the accumulate address check, the list or the bank
+RAM. An array site may be reported under its own position or the one before,
+because a guest block of position p runs on array p + 1.
+
+sparse_campaign, sparse_recovery_cost and the sparse tests added with them
+(sparse_head_group to sparse_conv1_limits in section 2.7) have been checked by
+Verilator lint on both builds but not yet run, so no figure is given for them
+and each stands in the known issues until it has run.
+
+Every campaign (fault_campaign, conv1_campaign and sparse_campaign) prints
+per class the drawn flips that were not counted and why: not fired (the aim
+passed during a recovery, the stage did not start again, a RAM word waited
+for a write that did not come, or a decoder aim fell after the load),
+unresolved (the pass was rerun or discarded for another flip), never read, and
+spare (fired after the campaign had its flips).
 
 3 Planned tests
 ===============
@@ -1015,7 +1134,4 @@ retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pip
                                        drain
 retry_bound (DR-16)                    Three single transients in three passes in
                                        flight complete the job
-sparse_recovery_cost (DR-8)            One transient per stage on the sparse target
-                                       layer, added cycles against two passes plus a
-                                       refetch
 =====================================  ===============================================
