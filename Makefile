@@ -139,5 +139,6 @@ formal-%:
 # ---------------------------------------------------------------------------
 include dv/mutants/mutants.mk
 
-# Synthesis (outside CI)
+# Synthesis and layout (outside CI)
 include syn/syn.mk
+include syn/pnr.mk

@@ -1237,3 +1237,67 @@ address where they are presented. Such a failure is reported with source
 ``SK_SRC_ACC_TAG``, kind address, and syndrome bit 3 (bank address) or bit 4
 (V address). Lane and V parity reports name the array and the slot of the
 failing item.
+
+5 Physical design
+=================
+
+5.1 RAM macros
+--------------
+
+Every RAM sits behind ``sk_ram_1rw`` (one port, a read or a write per cycle)
+or ``sk_ram_1r1w`` (one read port and one write port). Both have a registered
+read, and the read data holds until the next read. On ``sk_ram_1r1w`` a read
+of the address written in the same cycle returns the old word. Simulation
+uses the behavioural model of each wrapper. Synthesis defines
+``SK_ASAP7_MACROS``, which selects the tiling below. The testbench
+``dv/unit/ram`` checks the tiling against a reference memory on every
+scratchpad shape and on shapes that reach the remaining macros (``make -C
+dv/unit ram``).
+
+An array of up to 4,096 bits stays in flip-flops. A larger array is built
+from ASAP7 macros as follows:
+
+1. The macro depth is the deepest one that does not exceed the array depth.
+   A shallower array takes the shallowest macro (64 words for
+   ``sk_ram_1rw``, 32 words for ``sk_ram_1r1w``).
+2. ``sk_ram_1rw`` splits the word into columns of at most two macro widths of
+   that depth, chosen for the fewest padding bits and then the fewest macros.
+   ``sk_ram_1r1w`` has one fakeregfile width per depth.
+3. Rows of macros cover the depth, and the row of the last read selects the
+   read data.
+
+The macros that the wrappers can choose are listed below. Each has one clock,
+and the fakeregfile write mask is tied high.
+
+===========  ====================================================================
+Wrapper      Macros
+===========  ====================================================================
+1RW          fakeram7_2048x39, fakeram7_256x256, fakeram7_256x34, fakeram7_256x32,
+             fakeram7_128x64, fakeram7_64x256, fakeram7_64x28, fakeram7_64x25,
+             fakeram7_64x21
+1R1W         fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
+===========  ====================================================================
+
+The scratchpad RAMs map as follows. A RAM half is one wrapper instance.
+
+=========================  ============  =========  =======================================  ======
+RAM half                   Words x bits  Instances  Macros per instance                      Macros
+=========================  ============  =========  =======================================  ======
+Activation bank            1024 x 72     32         4 rows of 3 fakeram7_256x32              384
+V buffer (dense)           64 x 104      32         fakeram7_64x21, 3 fakeram7_64x28         128
+Weight store               512 x 648     2          2 rows of 2 fakeram7_256x256 and 4       24
+                                                    fakeram7_256x34
+Parameters                 8 x 624       2          2 fakeram7_64x256, 4 fakeram7_64x28      12
+Accumulator (1R1W)         64 x 365      32         6 fakeregfile_64x64                      192
+Staging                    256 x 288     2          fakeram7_256x256, fakeram7_256x32        4
+V home or guest (sparse)   32 x 104      64         none (3,328 bits of flip-flops)          0
+Weight bank (sparse)       256 x 208     16         7 fakeram7_256x32                        112
+Block list (sparse)        64 x 18       16         none (1,152 bits of flip-flops)          0
+=========================  ============  =========  =======================================  ======
+
+The dense scratchpad holds 744 macros and the sparse one 728, of which 24 are
+the dense weight store that the sparse build keeps with its enables low
+(``make macros``). A sparse V RAM of 32 words that holds the home and guest
+codewords side by side (32 x 208) maps to 5 fakeram7_64x25 and 3
+fakeram7_64x28, which would put 256 macros in place of the 64 flip-flop
+halves.

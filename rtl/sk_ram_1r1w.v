@@ -20,12 +20,22 @@ module sk_ram_1r1w #(
   // ===========================================================================
   // ASAP7 macro tiling
   // ===========================================================================
-  // Arrays up to FLOP_MAX_BITS stay flops, larger ones are tiled from
-  // fakeregfile_64x64. Both macro clocks run on clk.
+  // Arrays up to FLOP_MAX_BITS stay flops. A larger array is tiled from the
+  // deepest fakeregfile that does not exceed its depth (32 words when it is
+  // shallower). Both macro clocks run on clk.
   localparam integer FLOP_MAX_BITS = 4096;
 
-  localparam integer MACRO_W = 64;
-  localparam integer MACRO_AW = 6;
+  function integer macro_aw;
+    input integer depth;
+    begin
+      if (depth >= 128) macro_aw = 7;
+      else if (depth >= 64) macro_aw = 6;
+      else macro_aw = 5;
+    end
+  endfunction
+
+  localparam integer MACRO_AW = macro_aw(DEPTH);
+  localparam integer MACRO_W = (MACRO_AW == 5) ? 46 : 64;
   localparam integer MACRO_D = 1 << MACRO_AW;
   localparam integer COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam integer ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
@@ -92,17 +102,43 @@ module sk_ram_1r1w #(
         wire row_ren = ren & (rrow == ROW_INDEX);
 
         for (c = 0; c < COLS; c = c + 1) begin : g_col_tile
-          fakeregfile_64x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_wen),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_ren),
-              .raddr_in (macro_raddr),
-              .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
-          );
+          if (MACRO_AW == 7) begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
+                .wmask_in ({MACRO_W{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+            );
+          end else if (MACRO_AW == 6) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
+                .wmask_in ({MACRO_W{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_wen),
+                .waddr_in (macro_waddr),
+                .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
+                .wmask_in ({MACRO_W{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_ren),
+                .raddr_in (macro_raddr),
+                .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+            );
+          end
         end
       end
 

@@ -20,9 +20,9 @@ SEED_OAK    := 1
 SEED_PINE   := 3
 SEED_ROWAN  := 7
 
-.PHONY: all secded spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
+.PHONY: all secded ram spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
 
-all: secded spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
+all: secded ram spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
 
 SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
              rtl/sk_seq_chunk.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq.v \
@@ -39,6 +39,12 @@ secded:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_secded -Mdir $(BUILD)/secded \
 	  -f dv/unit/secded/tb_secded.f
 	$(call run_unit,$(BUILD)/secded/Vtb_secded +verilator+seed+$(SEED_OAK),$(BUILD)/secded/oak)
+
+# The wrappers are built with their ASAP7 macro tiling and the macro models
+ram:
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) +define+SK_ASAP7_MACROS --top-module tb_ram \
+	  -Mdir $(BUILD)/ram rtl/sk_ram_1rw.v rtl/sk_ram_1r1w.v syn/models/*.v dv/unit/ram/tb_ram_case.sv dv/unit/ram/tb_ram.sv
+	$(call run_unit,$(BUILD)/ram/Vtb_ram +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK),$(BUILD)/ram/oak)
 
 spad_bank:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_spad_bank -Mdir $(BUILD)/spad_bank \
