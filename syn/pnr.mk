@@ -8,23 +8,31 @@ PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
              NUM_CORES=$(PNR_CORES)
 
 # Units under 40,000 cells go through layout whole
-PNR_UNITS ?= sk_regs sk_seq
+PNR_UNITS        ?= sk_regs sk_seq
+PNR_SPARSE_UNITS ?= sk_sparse_dec
 
-.PHONY: pnr
+.PHONY: pnr pnr-run
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sparse-,$(PNR_SPARSE_UNITS))
 
 # A unit fails on a flow error or on any figure that pnr_check.py rejects.
 # The flow's run target does not pass on a script error, so the old summary
 # is removed first.
+pnr-sparse-%:
+	@$(MAKE) --no-print-directory pnr-run PNR_UNIT=$* PNR_WORK=$(PNR_DIR)/sparse_$* PNR_BUILD=1
+
 pnr-%:
-	@mkdir -p $(PNR_DIR)/$*
-	$(PNR_FLOW) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* finish > $(PNR_DIR)/$*/flow.log 2>&1
-	@rm -f $(PNR_DIR)/$*/reports/asap7/$*/base/sk_signoff.txt
-	$(PNR_FLOW) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
-	  > $(PNR_DIR)/$*/signoff.log 2>&1
-	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$* $* > $(PNR_DIR)/$*/check.txt; status=$$?; \
-	  cat $(PNR_DIR)/$*/check.txt; exit $$status
+	@$(MAKE) --no-print-directory pnr-run PNR_UNIT=$* PNR_WORK=$(PNR_DIR)/$* PNR_BUILD=0
+
+pnr-run:
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) SK_SPARSE=$(PNR_BUILD) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(PNR_WORK) finish \
+	  > $(PNR_WORK)/flow.log 2>&1
+	@rm -f $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base/sk_signoff.txt
+	$(PNR_FLOW) SK_SPARSE=$(PNR_BUILD) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(PNR_WORK) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl > $(PNR_WORK)/signoff.log 2>&1
+	$(PYTHON) syn/pnr_check.py $(PNR_WORK) $(PNR_UNIT) > $(PNR_WORK)/check.txt; status=$$?; \
+	  cat $(PNR_WORK)/check.txt; exit $$status
 
 # ===========================================================================
 # Netlist checks
