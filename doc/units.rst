@@ -1301,3 +1301,39 @@ the dense weight store that the sparse build keeps with its enables low
 codewords side by side (32 x 208) maps to 5 fakeram7_64x25 and 3
 fakeram7_64x28, which would put 256 macros in place of the 64 flip-flop
 halves.
+
+5.2 Synthesis and layout
+------------------------
+
+Every unit is synthesized and laid out alone by the OpenROAD flow on ASAP7,
+from one configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``). ``SK_SPARSE=1`` selects the sparse build's file
+list and sets the top's ``SPARSE`` parameter. The constraints are listed
+below. They hold no timing exception.
+
+=======================  ==============================================
+Constraint               Value
+=======================  ==============================================
+Clock ``clk``            2,780 ps (360 MHz)
+Input delay              834 ps maximum, 139 ps minimum, every input but
+                         ``clk``
+Output delay             834 ps maximum, 139 ps minimum, every output
+Corners                  WC (slow, setup and hold) and BC (fast, setup
+                         and hold)
+=======================  ==============================================
+
+``make synth`` times each synthesized netlist at the slow corner before
+placement (``syn/sta.tcl``). ``make pnr`` takes each unit under 40,000 cells
+through the whole flow, at 40% core utilization and a placement density of
+0.60, and then ``syn/signoff.tcl`` reads the routed design with its extracted
+parasitics. ``syn/pnr_check.py`` fails the unit on a missing report or
+figure, on an unrouted net, on a router violation, or on negative setup or
+hold slack at either corner.
+
+The netlist checks run outside the flow. ``make xprop`` starts from X in
+Icarus, holds every input idle, releases reset and requires every control
+output to be known in each of the next 64 cycles. It runs on the routed
+``sk_regs`` netlist with the platform's cell models, and on the RTL of the
+dense and the sparse top, whose netlists are too large for Icarus.
+``make netlist-sim`` runs one top-level test on a Yosys netlist of the dense
+top in word-level cells, with the macros simulated by their models.
