@@ -37,7 +37,14 @@ UNITS = {
     "transform": (["rtl/sk_xform*.v"], 2, 2),
     "cluster": (["rtl/sk_cluster.v", "rtl/sk_array.v", "rtl/sk_pe.v", "rtl/sk_acc_stage.v"], 2, 2),
     "output": (["rtl/sk_out*.v", "rtl/sk_requant.v"], 2, 2),
+    "sparse": (["rtl/sk_sparse_dec*.v", "rtl/sk_sparse_walk.v", "rtl/sk_spad_sparse.v",
+                "rtl/sk_spad.v@g_sparse", "rtl/sk_spad.v@g_own_addr", "rtl/sk_cluster.v@g_sparse"],
+               3, 3),
 }
+
+# A pattern ending in @<label> takes only the lines inside the file's
+# generate blocks of that label, so the sparse unit draws from the sparse
+# branches of the shared scratchpad and cluster files.
 
 # Macros defined in the simulated build; code under any other `ifdef is skipped
 DEFINES = set()
@@ -503,6 +510,8 @@ def apply(code, operator, site):
 def default_test(unit, path):
     """The test that should catch a fault in the file, by the file's job."""
     name = os.path.basename(path)
+    if unit == "sparse":
+        return "top:sparse_random"
     if unit == "transform":
         return "unit:xform"
     if unit == "cluster":
@@ -520,22 +529,47 @@ def default_test(unit, path):
 # Candidates and the draw
 # ---------------------------------------------------------------------------
 def unit_files(unit):
+    """(path, label) of the unit's files; label None takes the whole file."""
     files = []
     for pattern in UNITS[unit][0]:
-        files += sorted(glob.glob(str(ROOT / pattern)))
-    return [os.path.relpath(f, ROOT) for f in files]
+        path, _, label = pattern.partition("@")
+        files += [(os.path.relpath(f, ROOT), label or None)
+                  for f in sorted(glob.glob(str(ROOT / path)))]
+    return files
+
+
+def block_lines(codes, label):
+    """Line numbers inside every begin : <label> ... end block."""
+    opening = re.compile(r"\bbegin\s*:\s*" + re.escape(label) + r"\b")
+    lines = set()
+    depth = 0
+    for number, code in enumerate(codes, start=1):
+        if depth == 0:
+            match = opening.search(code)
+            if not match:
+                continue
+            code = code[match.start():]
+        lines.add(number)
+        for word in re.findall(r"\b(begin|end)\b", code):
+            depth += 1 if word == "begin" else -1
+            if depth == 0:
+                break
+    return lines
 
 
 def candidates(unit):
     """(path, line number, line text, parsed, class) of every logic line."""
     out = []
-    for path in unit_files(unit):
+    for path, label in unit_files(unit):
         lines = (ROOT / path).read_text().splitlines()
         codes = strip_comments(lines)
         one_bit = one_bit_signals(codes)
         constant = constant_function_lines(codes)
+        inside = block_lines(codes, label) if label else None
         for number, (text, code) in enumerate(zip(lines, codes), start=1):
             if not code.strip() or number in constant:
+                continue
+            if inside is not None and number not in inside:
                 continue
             parsed = parse_line(code)
             if parsed is None or not sites_for(code, parsed):

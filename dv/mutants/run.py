@@ -64,7 +64,7 @@ def locate(row, source):
     line is gone. A line that moved is found by its text, nearest first, in
     its own file and then in the other files of its unit."""
     number = int(row["line"])
-    others = [f for pattern in draw.UNITS[row["unit"]][0]
+    others = [f for pattern in (p.partition("@")[0] for p in draw.UNITS[row["unit"]][0])
               for f in sorted(str(p.relative_to(source)) for p in source.glob(pattern))]
     for path in [row["file"]] + [f for f in others if f != row["file"]]:
         if not (source / path).exists():
