@@ -33,8 +33,10 @@ TB_BIN     := $(TB_DIR)/V$(TB_TOP)
 TB_SP_DIR  := $(BUILD)/tb_sparse
 TB_SP_BIN  := $(TB_SP_DIR)/V$(TB_TOP)
 TB_SP_VLT  := dv/tb/sk_sparse.vlt
+COV_FLAGS  := --coverage-line --coverage-user
 VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
+COV_DIR    := $(BUILD)/coverage
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb
 TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
@@ -43,16 +45,19 @@ TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fil
               retry_third_failure retry_weight_dbe retry_stages retry_target retry_stream \
               detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew detect_drain_addr \
               deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
-              rate_c256 rate_c512 rate_c2048 \
               stride_limits vfill_ready_hold flip_no_hang flip_completion \
-              conv1_random conv1_clean conv1_limits conv1_retry conv1_rate \
+              conv1_random conv1_clean conv1_limits conv1_retry \
               fault_campaign conv1_campaign sparse_wfmt
+
+# Layer figures for information only, outside CI (make test-long)
+TOP_TESTS_LONG := rate_c256 rate_c512 rate_c2048 conv1_rate
 
 # Top-level tests of the sparse build
 TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
                     sparse_format sparse_retry sparse_reset sparse_target
 
-.PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse formal clean
+.PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
+        coverage formal clean
 
 all: lint elab test
 
@@ -75,48 +80,84 @@ elab:
 # ---------------------------------------------------------------------------
 # Tests
 # ---------------------------------------------------------------------------
-test: test-model test-unit test-top
+# The model tests, the unit testbenches and the top-level builds run side
+# by side, so the long unit builds overlap the top-level ones
+test:
+	$(MAKE) -j 3 test-model test-unit test-top
 
 test-model:
 	SK_BUILD=$(CURDIR)/$(BUILD)/model $(PYTHON) -m pytest -q dv/tests
 
-# Unit testbenches build four at a time, each on two cores, because most of a
+# Unit testbenches build side by side, each on two cores, because most of a
 # build is one long compile of its largest file
 test-unit:
-	$(MAKE) -j 4 -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=2
+	$(MAKE) -j $$(( ($(JOBS) + 1) / 2 )) -C dv/unit BUILD=$(CURDIR)/$(BUILD)/unit JOBS=2
 
 $(TB_BIN): $(RTL) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(DENSE_F)
 	mkdir -p $(TB_DIR)
-	$(VERILATE) $(VL_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
+	$(VERILATE) $(VL_FLAGS) $(COV_FLAGS) -Mdir $(TB_DIR) --top-module $(TB_TOP) -GSPARSE=0 \
 	  $(TB_VLT) -f $(DENSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) $(MODEL_C) -o V$(TB_TOP)
 
 # The sparse testbench makes the RAM wrappers visible to VPI, where its RAM
 # deposits find the sparse scratchpad's RAMs
 $(TB_SP_BIN): $(RTL_SPARSE) $(CHECKERS) $(TB_SRC) $(TB_C) $(TB_VLT) $(TB_SP_VLT) $(SPARSE_F)
 	mkdir -p $(TB_SP_DIR)
-	$(VERILATE) $(VL_FLAGS) -Mdir $(TB_SP_DIR) --top-module $(TB_TOP) -GSPARSE=1 \
+	$(VERILATE) $(VL_FLAGS) $(COV_FLAGS) -Mdir $(TB_SP_DIR) --top-module $(TB_TOP) -GSPARSE=1 \
 	  $(TB_VLT) $(TB_SP_VLT) -f $(SPARSE_F) $(CHECKERS) -f dv/tb/sk_tb.f $(TB_VPI_C) \
 	  $(MODEL_C) -o V$(TB_TOP)
 
-# The two testbenches build side by side, each on half the cores
+# The two testbenches build side by side, each on half the cores, and then
+# run side by side
 test-top:
 	$(MAKE) -j 2 JOBS=$$(( ($(JOBS) + 1) / 2 )) $(TB_BIN) $(TB_SP_BIN)
-	$(MAKE) test-top-dense test-top-sparse
+	$(MAKE) -j 2 JOBS=$$(( ($(JOBS) + 1) / 2 )) test-top-dense test-top-sparse
 
 test-top-dense: $(TB_BIN)
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs $(TOP_TESTS)
+	rm -rf $(COV_DIR)/dense
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs \
+	  --coverage-dir $(COV_DIR)/dense $(TOP_TESTS)
 
 # sparse_target compares with the dense build's cycles of the same layer,
 # which dense_target measures on its first seed
-DENSE_FIGURE := $(BUILD)/logs/dense_target.juniper.log
+DENSE_FIGURE := $(BUILD)/logs_figure/dense_target.juniper.log
 
 $(DENSE_FIGURE): $(TB_BIN)
-	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs dense_target
+	$(PYTHON) dv/run_tests.py --bin $(TB_BIN) --log-dir $(BUILD)/logs_figure dense_target
+
+DENSE_CYCLES = $$(sed -n 's/^MEASURE dense_target job cycles \([0-9]*\),.*/\1/p' $(DENSE_FIGURE))
 
 test-top-sparse: $(TB_SP_BIN) $(DENSE_FIGURE)
+	rm -rf $(COV_DIR)/sparse
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_SP_BIN) --log-dir $(BUILD)/logs_sparse \
-	  --plusarg DENSE_CYCLES=$$(sed -n 's/^MEASURE dense_target job cycles \([0-9]*\),.*/\1/p' $(DENSE_FIGURE)) \
-	  $(TOP_TESTS_SPARSE)
+	  --coverage-dir $(COV_DIR)/sparse --plusarg DENSE_CYCLES=$(DENSE_CYCLES) $(TOP_TESTS_SPARSE)
+
+# Information-only layer figures and the further seeds of the CI tests
+test-long: $(TB_BIN) $(TB_SP_BIN) $(DENSE_FIGURE)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs_long \
+	  --coverage-dir $(COV_DIR)/long_dense --seeds all $(TOP_TESTS_LONG)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_BIN) --log-dir $(BUILD)/logs_long \
+	  --coverage-dir $(COV_DIR)/long_dense --seeds long $(TOP_TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --bin $(TB_SP_BIN) --log-dir $(BUILD)/logs_long_sparse \
+	  --coverage-dir $(COV_DIR)/long_sparse --plusarg DENSE_CYCLES=$(DENSE_CYCLES) \
+	  --seeds long $(TOP_TESTS_SPARSE)
+
+# ---------------------------------------------------------------------------
+# Coverage of the CI runs of make test, per build
+# ---------------------------------------------------------------------------
+# Reads the coverage files that test-top-dense and test-top-sparse leave,
+# one per run, and fails when one is missing or a build is below 90%.
+# Given together with test, coverage reads its runs and the mutants wait
+# for its builds to end
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+coverage: | test
+mutants-ci: | test
+endif
+
+coverage:
+	status=0; \
+	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_DIR)/dense $(TOP_TESTS) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_DIR)/sparse $(TOP_TESTS_SPARSE) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -77,7 +77,22 @@ SEEDS = {
     "sparse_reset": [("hawthorn", 499), ("blackthorn", 503)],
 }
 
+# Seeds that only make test-long runs, by test
+LONG_SEEDS = {
+    "dense_random": ["fir", "hazel"],
+    "wide_random": ["egret", "godwit", "lapwing", "merlin"],
+    "conv1_random": ["aspen", "poplar"],
+    "sparse_random": ["holly", "sloe"],
+}
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def seeds_of(test, kind="ci"):
+    """(name, seed) pairs of a test: ci, long or all."""
+    long_names = LONG_SEEDS.get(test, ())
+    return [(name, seed) for name, seed in SEEDS.get(test, [])
+            if kind == "all" or (name in long_names) == (kind == "long")]
 
 
 def known_issues():
@@ -100,11 +115,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--plusarg", action="append", default=[],
                         help="NAME=VALUE passed to every run as +NAME=VALUE")
+    parser.add_argument("--seeds", choices=["ci", "long", "all"], default="ci",
+                        help="the CI seeds, the seeds of make test-long, or both")
+    parser.add_argument("--coverage-dir", help="one coverage file per run (default: the log folder)")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
     log_dir = pathlib.Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
+    cov_dir = pathlib.Path(args.coverage_dir) if args.coverage_dir else log_dir
+    cov_dir.mkdir(parents=True, exist_ok=True)
     known = known_issues()
     passed = failed = known_failed = 0
 
@@ -114,13 +134,17 @@ def main():
             print(f"FAIL {test}: no seed list")
             failed += 1
             continue
-        runs += [(test, seed_name, seed) for seed_name, seed in SEEDS[test]]
+        runs += [(test, seed_name, seed) for seed_name, seed in seeds_of(test, args.seeds)]
 
     def simulate(test, seed_name, seed):
         start = time.time()
+        coverage = cov_dir / f"{test}.{seed_name}.dat"
+        if coverage.exists():
+            coverage.unlink()
         cmd = [args.bin, f"+TEST={test}", f"+SEED={seed}", f"+SEED_NAME={seed_name}",
                "+verilator+error+limit+1000", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"] + [f"+{arg}" for arg in args.plusarg]
+               f"+verilator+seed+{seed}", f"+verilator+coverage+file+{coverage.resolve()}"] + \
+            [f"+{arg}" for arg in args.plusarg]
         try:
             proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                   timeout=args.timeout, text=True)

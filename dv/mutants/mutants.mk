@@ -10,8 +10,8 @@ MUTANT_JOBS  ?= 3
 MUTANT_UNITS ?=
 MUTANT_OPT   ?= -O1
 
-# Compile jobs and parallel runs of the shared top-level build
-MUTANT_SHARED_JOBS ?= $(if $(JOBS),$(JOBS),2)
+# Compile jobs of each of the two shared top-level builds, and parallel runs
+MUTANT_SHARED_JOBS ?= $(if $(JOBS),$(shell echo $$(( ($(JOBS) + 1) / 2 ))),2)
 MUTANT_SHARED_OPT  ?= -O1
 
 .PHONY: mutants mutants-ci mutants-check

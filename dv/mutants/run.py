@@ -8,7 +8,8 @@ Every mutant is applied to its own copy of the tree under the build folder,
 never to rtl/. A unit test (unit:<name>) runs through dv/unit/Makefile, a
 top-level test (top:<test>) is built by the top Makefile's testbench recipe
 and run on every seed that dv/run_tests.py names for the test, stopping at the
-first failing seed. With --shared, the top-level rows are written into one
+first failing seed. A test of the sparse list alone runs on the sparse
+build. With --shared, the top-level rows of each build are written into one
 copy, each guarded by its row number, and built once; each row's runs then
 select it with +MUTANT=<number>, and the clean runs use +MUTANT=0. The clean
 tree is built and run first for every test in use; a test that fails on the
@@ -41,7 +42,12 @@ COPY_ITEMS = ["Makefile", "rtl", "dv", "include", "syn"]
 
 # Unit testbench targets and the binary each one builds
 UNIT_BINARIES = {"secded": "Vtb_secded", "spad_bank": "Vtb_spad_bank", "xform": "Vtb_xform",
-                 "cluster": "Vtb_cluster"}
+                 "cluster": "Vtb_cluster", "spad_sparse": "Vtb_spad_sparse",
+                 "sparse_dec": "Vtb_sparse_dec", "cluster_sparse": "Vtb_cluster_sparse"}
+
+# Top-level builds: file list and testbench binary
+BUILDS = {"dense": ("rtl/sk_dense.f", "build/tb_dense/Vsk_tb_top"),
+          "sparse": ("rtl/sk_sparse.f", "build/tb_sparse/Vsk_tb_top")}
 
 FAIL_LINE = re.compile(r"\bFAIL\b|%Error|%Fatal|watchdog|Assertion failed")
 
@@ -136,7 +142,7 @@ def guarded_line(row, text):
     return None
 
 
-def write_schema(copy_root, located):
+def write_schema(copy_root, located, build):
     """Guard every row's line in the copy; return the rows that could not be."""
     left = []
     by_file = {}
@@ -152,7 +158,7 @@ def write_schema(copy_root, located):
                 lines[number - 1] = text
         (copy_root / path).write_text("\n".join(lines))
     (copy_root / SELECTOR_FILE).write_text(SELECTOR)
-    file_list = copy_root / "rtl" / "sk_dense.f"
+    file_list = copy_root / BUILDS[build][0]
     entries = file_list.read_text().splitlines()
     at = next(i for i, line in enumerate(entries) if line.startswith("rtl/"))
     entries.insert(at, SELECTOR_FILE)
@@ -185,7 +191,17 @@ class Runner:
             self.env.setdefault("CCACHE_SLOPPINESS",
                                 "pch_defines,time_macros,include_file_mtime,include_file_ctime")
         self.tests = load_module("run_tests", self.source / "dv" / "run_tests.py")
-        self.schema_build_s = 0.0
+        self.schema_build_s = {}
+        lists = subprocess.run(["make", "-s", "--no-print-directory",
+                                "--eval=mutant-lists: ; $(info $(TOP_TESTS))$(info $(TOP_TESTS_SPARSE))",
+                                "mutant-lists"], cwd=self.source, stdout=subprocess.PIPE,
+                               text=True, check=True).stdout.splitlines()
+        self.dense_tests = set(lists[0].split())
+        self.sparse_tests = set(lists[1].split()) - self.dense_tests
+
+    def build_of(self, test):
+        """The build that runs a top-level test: sparse for a test of the sparse list alone."""
+        return "sparse" if test in self.sparse_tests else "dense"
 
     def fresh_copy(self, slot):
         (slot / "build").mkdir(parents=True, exist_ok=True)
@@ -224,12 +240,12 @@ class Runner:
         flags = proc.stdout.strip()
         return re.sub(r'-CFLAGS "-O\d', f'-CFLAGS "{self.args.opt}', flags)
 
-    def build_top(self, slot, tag, jobs=2):
-        binary = slot / "build" / "tb_dense" / "Vsk_tb_top"
+    def build_top(self, slot, tag, jobs=2, build="dense"):
+        binary = slot / BUILDS[build][1]
         if binary.exists():
             binary.unlink()
         cmd = ["make", "BUILD=build", f"JOBS={jobs}", f"VL_FLAGS={self.top_flags(slot, jobs)}",
-               "build/tb_dense/Vsk_tb_top"]
+               "COV_FLAGS=", BUILDS[build][1]]
         code, seconds = self.command(cmd, self.logs / f"{tag}.build.log", slot,
                                      self.args.build_timeout)
         return (code == 0 and binary.exists()), code is None, seconds, binary
@@ -295,13 +311,15 @@ class Runner:
                 results[f"unit:{name}"] = {"ok": status == "survived", "check": check,
                                            "build": seconds, "run": 0.0, "limits": {}}
             else:
-                built, _, build_s, binary = self.build_top(slot, "clean.top")
+                build = self.build_of(names[0])
+                built, _, build_s, binary = self.build_top(slot, f"clean.top.{build}", build=build)
                 for name in names:
                     if not built:
                         results[f"top:{name}"] = {"ok": False, "check": "clean tree does not build",
                                                   "build": build_s, "run": 0.0, "limits": {}}
                         continue
-                    status, check, run_s, times = self.run_top(slot, binary, name, "clean.top", {})
+                    status, check, run_s, times = self.run_top(slot, binary, name,
+                                                               f"clean.top.{build}", {})
                     limits = {seed: max(120.0, self.args.timeout_factor * sec)
                               for seed, sec in times}
                     results[f"top:{name}"] = {"ok": status == "survived", "check": check,
@@ -351,7 +369,8 @@ class Runner:
                 status, check, seconds = self.unit_target(slot, name, tag, limit)
                 result = (status, check, seconds, 0.0)
             else:
-                built, timed_out, build_s, binary = self.build_top(slot, tag)
+                built, timed_out, build_s, binary = self.build_top(slot, tag,
+                                                                   build=self.build_of(name))
                 if not built:
                     result = ("timeout" if timed_out else "no-build", "", build_s, 0.0)
                 else:
@@ -364,32 +383,33 @@ class Runner:
         finally:
             self.slots.put(slot)
 
-    def run_schema(self, located):
-        """Build the top-level rows once and run each row's test under its
-        selector value. Rows that cannot be guarded, or every row when the
-        shared build fails, are returned for builds of their own."""
-        slot = self.build / "schema"
+    def run_schema(self, located, build="dense"):
+        """Build the top-level rows of one build once and run each row's test
+        under its selector value. Rows that cannot be guarded, or every row
+        when the shared build fails, are returned for builds of their own."""
+        name = "schema" if build == "dense" else f"schema_{build}"
+        slot = self.build / name
         self.fresh_copy(slot)
-        left = write_schema(slot, located)
+        left = write_schema(slot, located, build)
         left_ids = {row["id"] for row, _ in left}
         guarded = [(row, where) for row, where in located if row["id"] not in left_ids]
         for row, _ in left:
             self.report(f"{row['id']}: change not inside one expression, built on its own")
         if not guarded:
             return [], left
-        built, _, build_s, binary = self.build_top(slot, "schema", self.args.build_jobs)
-        self.report(f"shared build of {len(guarded)} top-level rows: "
+        built, _, build_s, binary = self.build_top(slot, name, self.args.build_jobs, build)
+        self.report(f"shared {build} build of {len(guarded)} top-level rows: "
                     f"{'built' if built else 'failed, every row built on its own'} "
                     f"({build_s:.0f} s)")
         if not built:
             return [], located
-        self.schema_build_s = build_s
+        self.schema_build_s[build] = build_s
 
         # Clean runs
         tests = sorted({row["test"].split(":", 1)[1] for row, _ in guarded})
         baseline = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.run_jobs) as pool:
-            futures = {test: pool.submit(self.run_top, slot, binary, test, "schema.clean", {},
+            futures = {test: pool.submit(self.run_top, slot, binary, test, f"{name}.clean", {},
                                          ("+MUTANT=0",)) for test in tests}
             for test, future in futures.items():
                 status, check, run_s, times = future.result()
@@ -438,8 +458,10 @@ def run_own(runner, located):
     tests = sorted({row["test"] for row, _ in located} - set(runner.baseline))
     groups = [("unit", [t.split(":", 1)[1]]) for t in tests if t.startswith("unit:")]
     top = [t.split(":", 1)[1] for t in tests if t.startswith("top:")]
-    if top:
-        groups.insert(0, ("top", top))
+    for build in ("sparse", "dense"):
+        names = [t for t in top if runner.build_of(t) == build]
+        if names:
+            groups.insert(0, ("top", names))
     with concurrent.futures.ThreadPoolExecutor(max_workers=runner.args.jobs) as pool:
         for results in pool.map(runner.run_baseline, groups):
             runner.baseline.update(results)
@@ -542,10 +564,18 @@ def main():
     shared = [(row, where) for row, where in located
               if args.shared and row["test"].startswith("top:")]
     shared_ids = {row["id"] for row, _ in shared}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as side:
-        schema = side.submit(runner.run_schema, shared) if shared else None
+    by_build = {}
+    for row, where in shared:
+        by_build.setdefault(runner.build_of(row["test"].split(":", 1)[1]), []).append((row, where))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(by_build))) as side:
+        schemas = [side.submit(runner.run_schema, rows_of, build)
+                   for build, rows_of in by_build.items()]
         results = run_own(runner, [(row, n) for row, n in located if row["id"] not in shared_ids])
-        shared_results, left = schema.result() if schema else ([], [])
+        shared_results, left = [], []
+        for schema in schemas:
+            done, rest = schema.result()
+            shared_results += done
+            left += rest
     results += shared_results + run_own(runner, left)
 
     # Tally
@@ -572,8 +602,8 @@ def main():
     count = {s: sum(1 for _, res in results if res[0] == s) for s in statuses}
     print(f"{'total':12s} {len(results):4d} {count['killed']:6d} {count['proved']:6d} "
           f"{count['survived']:8d} {count['no-build']:8d} {count['timeout']:7d}")
-    if runner.schema_build_s:
-        print(f"shared top-level build {runner.schema_build_s / 60.0:.1f} minutes")
+    for build, seconds in runner.schema_build_s.items():
+        print(f"shared top-level {build} build {seconds / 60.0:.1f} minutes")
     for row, (status, check, _, _) in results:
         note = row.get("note", "-")
         if status == "survived" and note.startswith("waived"):

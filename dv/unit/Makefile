@@ -22,7 +22,9 @@ SEED_ROWAN  := 7
 
 .PHONY: all secded spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
 
-all: secded spad_bank spad_sparse xform cluster out seq sparse_dec seq_sparse cluster_sparse
+# Longest builds first. Started last, the sparse cluster's compile, the
+# longest of all, ran on its own after the others had finished.
+all: cluster_sparse cluster out sparse_dec xform seq seq_sparse spad_sparse spad_bank secded
 
 SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v \
              rtl/sk_seq_chunk.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq.v \
