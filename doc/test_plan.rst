@@ -477,6 +477,15 @@ the job state, the register interface and the queue registers left unmatched
 was stopped unfinished after 20 minutes, with 648 of its 3,168 partitions
 done, so m01 is waived.
 
+The sparse unit joined the table after its tests first passed. A draw with
+seed gannet added six rows (m33 to m38), three in control logic and three in
+datapath, from the sparse decoder (``sk_sparse_dec``, ``sk_sparse_dec_tab``
+and ``sk_sparse_dec_blk``), the block walker (``sk_sparse_walk``) and the
+sparse generate branches of ``sk_spad`` and ``sk_cluster``. ``draw.py`` takes
+only the lines inside those branches, named by their generate labels. Each
+row runs sparse_random on the sparse build, the end-to-end test of every one
+of these files.
+
 Row m19 left the table when its line was removed from the input transform,
 and a later draw (seed merlin) added m31 in the same unit and class. Row m22
 left when the weight transform's checksum-weight register was reworked for 1x1
@@ -494,7 +503,9 @@ neither at its place nor elsewhere in its unit. ``make mutants-check`` fails
 on such a row as well. Such a row leaves the table, and ``draw.py --append``
 draws its replacement.
 
-The top-level rows share one testbench build. In one copy of the RTL, the
+The top-level rows share one testbench build per build. The rows whose test
+belongs to the sparse test list alone (m33 to m38) share a sparse build,
+and the others a dense build. In one copy of the RTL, the
 condition or right-hand side of each row's line is rewritten as
 ``((sk_mut_pkg::sel == N) ? (new) : (old))``, where N is the row number.
 ``sk_mut_pkg`` exists only in that copy and sets ``sel`` at time zero from
@@ -929,7 +940,7 @@ tasks were not run again.
 ----------------
 
 The sparse build has its own testbench binary, built from ``rtl/sk_sparse.f``
-with ``SPARSE=1`` (``make test-top-sparse``, which ``make test-top`` runs after
+with ``SPARSE=1`` (``make test-top-sparse``, which ``make test-top`` runs beside
 the dense tests). Its jobs take sparse 3x3 weights packed by the model
 (``sk_model_sparse_pack``) with the model's balanced GUEST marks
 (``sk_model_sparse_mark``), and the scoreboard compares each output with
@@ -1019,3 +1030,126 @@ sparse_recovery_cost (DR-8)            One transient per stage on the sparse tar
                                        layer, added cycles against two passes plus a
                                        refetch
 =====================================  ===============================================
+
+4 Coverage
+==========
+
+Both top-level testbenches are built with line and user coverage (Verilator
+``--coverage-line --coverage-user``), so each build is compiled once and the
+CI runs of ``make test`` are also its coverage runs. Every run writes its own
+coverage file under ``build/coverage/dense`` or ``build/coverage/sparse``.
+``make coverage`` merges the files of each build with verilator_coverage and
+counts the points of the RTL files in the build's file list. A point is
+counted once per source position, with its hits summed over every instance,
+so a line of ``sk_array`` counts once and not sixteen times. The checkers and
+the testbench are not counted.
+
+The point kinds and their limits are listed below.
+
+==========================  ==========  =====================================
+Point                       Kind        Limit
+==========================  ==========  =====================================
+Statement block             Line        90% per build
+If, else or case arm        Branch      90% per build
+Cover property              Cover       Listed with its count, never fails
+==========================  ==========  =====================================
+
+The target fails when a CI run of a build left no coverage file, when a line
+of ``dv/coverage/exclusions.txt`` cannot be read, or when the lines or the
+branches of a build are below 90%. It prints the uncovered points per file
+and writes annotated sources to ``build/coverage/<build>/annotated``. A cover
+property that is never hit stays in and is printed as never hit.
+
+4.1 Exclusions
+--------------
+
+Each exclusion names its file and lines, its build and its reason. The three
+below are functions that run only at elaboration, to compute a parameter, and
+never in simulation.
+
+==========================  =====  ==========================================
+Lines                       Build  Reason
+==========================  =====  ==========================================
+sk_secded_enc.v 20 to 36    Both   cover_masks, for the MASKS parameter
+sk_secded_dec.v 19 to 33    Both   data_position, for the POSITION parameter
+sk_secded_word.v 21 to 32   Both   check_bits, for the lane and tail widths
+==========================  =====  ==========================================
+
+4.2 Cover points
+----------------
+
+The cover points are cover properties in bound checkers. Those below were
+added for the corner cases of the requirements and of section 2.3. The
+checkers of the cluster and the array hold four more (c_fast_return,
+c_err_lane, c_err_vpar, c_err_tag and c_load_at_swap).
+
+===================  ====================================================
+Cover point          Event
+===================  ====================================================
+c_retry_first        A rewind with no other since the last commit
+c_retry_second       A second rewind before the next commit
+c_refetch            An in-place refetch after a double error
+c_refetch_again      A second refetch before the next commit
+c_third_failure      The third failure of one pass
+c_suspect_done       A job ends with a suspect source logged
+c_abort_running      An abort while a job runs
+c_bus_error          A bus error reported to the sequencer
+c_stream_fill        A weight fill of a streamed layer (C above 512)
+c_drain_stall        A drain command held by the output unit
+c_reads_16           16 read bursts outstanding
+c_writes_8           8 write bursts outstanding
+c_abort_reads        Reads abandoned with bursts outstanding
+c_abort_writes       A stop with write bursts outstanding
+c_timeout            A bus timeout abandons every client
+c_read_slverr        A read beat with SLVERR
+c_read_decerr        A read beat with DECERR
+c_write_error        A write response with an error
+c_split_4k           A write piece split at a 4 KB boundary
+c_empty_list         A sparse array starts a walk of an empty block list
+c_guest_block        A sparse array reads a guest block
+c_walk_addr_fail     The walker's weight or V address check fails
+===================  ====================================================
+
+4.3 Results
+-----------
+
+No figure has been measured yet. Both builds were verilated with coverage and
+the cover properties, but on a machine running at a load average of 30 to 45
+neither compile finished before it was stopped, so ``make coverage`` has not
+run on the CI runs and its figures, the uncovered areas and the cost of the
+instrumentation are not known. The script was checked on the coverage file of
+a unit testbench run.
+
+5 Continuous integration
+========================
+
+``.ci/run`` installs the Python packages, checks the tools and runs the test
+command of the README, which builds every testbench once. The top-level
+goals run two at a time: lint, elaboration and the proofs beside the tests,
+and the coverage report and the mutants after the tests. Inside ``make
+test``, the model tests, the unit testbenches and the two top-level builds
+run side by side, and then the dense and the sparse runs, each on half the
+cores. The unit testbenches build with their longest first. Started last, the
+sparse cluster's build, compiled as two large files on two cores, ran on its
+own after the others had finished, which kept the load at 2.
+
+The layer figures for information and the further seeds of the random tests
+run in ``make test-long``, outside CI, on the same binaries. They are listed
+below.
+
+==========================  ===================================================
+Test                        Runs in make test-long only
+==========================  ===================================================
+rate_c256, rate_c512,       Every seed
+rate_c2048, conv1_rate
+dense_random                Seeds fir and hazel
+wide_random                 Seeds egret, godwit, lapwing and merlin
+conv1_random                Seeds aspen and poplar
+sparse_random               Seeds holly and sloe
+==========================  ===================================================
+
+Every target measurement stays in ``make test``: dense_target,
+sparse_target, fault_campaign, conv1_campaign, retry_target, retry_stages and
+act_fill_rate. The time of the whole ``.ci/run`` with this structure has not
+been measured. A run on a clean clone, limited to four cores of a machine
+loaded by other work, was stopped during lint and elaboration.
