@@ -1080,7 +1080,7 @@ sk_secded_word.v 21 to 32   Both   check_bits, for the lane and tail widths
 
 The cover points are cover properties in bound checkers. Those below were
 added for the corner cases of the requirements and of section 2.3. The
-checkers of the cluster and the array hold four more (c_fast_return,
+checkers of the cluster and the array hold five more (c_fast_return,
 c_err_lane, c_err_vpar, c_err_tag and c_load_at_swap).
 
 ===================  ====================================================
@@ -1129,9 +1129,11 @@ goals run two at a time: lint, elaboration and the proofs beside the tests,
 and the coverage report and the mutants after the tests. Inside ``make
 test``, the model tests, the unit testbenches and the two top-level builds
 run side by side, and then the dense and the sparse runs, each on half the
-cores. The unit testbenches build with their longest first. Started last, the
-sparse cluster's build, compiled as two large files on two cores, ran on its
-own after the others had finished, which kept the load at 2.
+cores. The unit testbenches build with their longest first. They were started four
+at a time already, as a dry run with a stand-in compiler shows, and the
+sparse cluster's build, the last in the list and compiled as two large files
+on two cores, is the likely cause of the load of 2. That cause has not been
+confirmed by a timed run.
 
 The layer figures for information and the further seeds of the random tests
 run in ``make test-long``, outside CI, on the same binaries. They are listed
