@@ -635,21 +635,21 @@ module sk_spad #(
   // The accumulate port takes a half when it names it; the drain port gets
   // the half otherwise. In the sparse build every array has its own
   // accumulate addresses, and the halves stay shared.
-  wire [SK_NARR*ACC_CODES-1:0] acc_dec_dbe;
-  wire [SK_NARR-1:0] acc_dec_half;
+  wire [ SK_NARR*ACC_CODES-1:0] acc_dec_dbe;
+  wire [           SK_NARR-1:0] acc_dec_half;
   wire [SK_NARR*SK_ACCB_AW-1:0] acc_dec_addr;
-  wire [SK_NARR*ACC_CODES-1:0] acc_sbe;
-  wire [SK_NARR*ACC_CODES-1:0] dacc_dec_dbe;
-  wire [SK_NARR-1:0] dacc_dec_half;
+  wire [ SK_NARR*ACC_CODES-1:0] acc_sbe;
+  wire [ SK_NARR*ACC_CODES-1:0] dacc_dec_dbe;
+  wire [           SK_NARR-1:0] dacc_dec_half;
   wire [SK_NARR*SK_ACCB_AW-1:0] dacc_dec_addr;
-  wire [SK_NARR*ACC_CODES-1:0] dacc_sbe;
+  wire [ SK_NARR*ACC_CODES-1:0] dacc_sbe;
 
   // Drain words that no block of the pass reaches are never used, and after
   // reset they can hold any bits, so their ECC flags are dropped. The mask
   // comes in the decode cycle, one cycle after the read.
-  reg  [          SK_NARR-1:0] dacc_skip_reg;
-  wire [SK_NARR*ACC_CODES-1:0] dacc_dbe_kept;
-  wire [SK_NARR*ACC_CODES-1:0] dacc_sbe_kept;
+  reg  [           SK_NARR-1:0] dacc_skip_reg;
+  wire [ SK_NARR*ACC_CODES-1:0] dacc_dbe_kept;
+  wire [ SK_NARR*ACC_CODES-1:0] dacc_sbe_kept;
 
   always @(posedge clk) begin
     dacc_skip_reg <= dacc_rd_skip;
@@ -999,6 +999,16 @@ module sk_spad #(
     end
   endfunction
 
+  // Source of each port, fixed at elaboration
+  wire [ERR_PORTS*SK_SRC_W-1:0] port_src_all;
+  genvar src_port;
+
+  generate
+    for (src_port = 0; src_port < ERR_PORTS; src_port = src_port + 1) begin : g_port_src
+      assign port_src_all[src_port*SK_SRC_W+:SK_SRC_W] = port_src(src_port);
+    end
+  endgenerate
+
   // Ports that lose a cycle hold their report, one per port, and every held
   // report goes out before any new one, so a report waits at most eight
   // cycles. A port that reports again while its report still waits loses
@@ -1027,7 +1037,7 @@ module sk_spad #(
         err_grant       = {ERR_PORTS{1'b0}};
         err_grant[port] = 1'b1;
         err_valid_next  = 1'b1;
-        err_src_next    = port_src(port);
+        err_src_next    = port_src_all[port*SK_SRC_W+:SK_SRC_W];
         err_half_next   = held_any ? held_half_reg[port] : port_half[port];
         err_addr_next   = held_any ? held_addr_reg[port*32+:32] : port_addr[port*32+:32];
       end
