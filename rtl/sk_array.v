@@ -11,12 +11,15 @@ module sk_array (
     wrow_idx,
     wrow_u,
     wrow_uc,
+    wrow_ipar,
     wrowb_valid,
     wrowb_idx,
     wrowb_u,
     wrowb_uc,
+    wrowb_ipar,
     lanes,
-    vpar_fail
+    vpar_fail,
+    ridx_fail
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, each module uses a part
@@ -38,12 +41,15 @@ module sk_array (
   input wire [ROW_W-1:0] wrow_idx;
   input wire [SK_NCOL*SK_U_W-1:0] wrow_u;
   input wire [SK_UC_W-1:0] wrow_uc;
+  input wire wrow_ipar;
   input wire wrowb_valid;
   input wire [ROW_W-1:0] wrowb_idx;
   input wire [SK_NCOL*SK_U_W-1:0] wrowb_u;
   input wire [SK_UC_W-1:0] wrowb_uc;
+  input wire wrowb_ipar;
   output wire [SK_NLANE*SK_ACC_W-1:0] lanes;
   output wire [SK_NROW-1:0] vpar_fail;
+  output wire ridx_fail;
 
   genvar i;
   genvar j;
@@ -56,8 +62,10 @@ module sk_array (
   // the swap of the block before it, never earlier.
   reg  [SK_NLANE-1:1] load_valid_reg;
   reg  [   ROW_W-1:0] load_idx_reg   [1:SK_NLANE-1];
+  reg  [SK_NLANE-1:1] load_ipar_reg;
   wire [SK_NLANE-1:0] stage_valid;
   wire [   ROW_W-1:0] stage_idx      [0:SK_NLANE-1];
+  wire [SK_NLANE-1:0] stage_ipar;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -73,10 +81,12 @@ module sk_array (
     for (stage = 1; stage < SK_NLANE; stage = stage + 1) begin
       load_idx_reg[stage] <= stage_idx[stage-1];
     end
+    load_ipar_reg <= stage_ipar[SK_NLANE-2:0];
   end
 
   assign stage_valid  = {load_valid_reg, wrow_valid};
   assign stage_idx[0] = wrow_idx;
+  assign stage_ipar   = {load_ipar_reg, wrow_ipar};
 
   generate
     for (j = 1; j < SK_NLANE; j = j + 1) begin : g_stage
@@ -202,6 +212,7 @@ module sk_array (
   /* verilator lint_off UNUSEDSIGNAL */  // read by rows 4 to 7 in the sparse build only
   wire [      SK_NLANE-1:0] stage_valid_b;
   wire [         ROW_W-1:0] stage_idx_b   [0:SK_NLANE-1];
+  wire [      SK_NLANE-1:0] stage_ipar_b;
   wire [SK_NCOL*SK_U_W-1:0] col_u_load_b;
   wire [       SK_UC_W-1:0] col_uc_load_b;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -210,6 +221,7 @@ module sk_array (
     if (SPARSE != 0) begin : g_port_b
       reg [SK_NLANE-1:1] load_valid_b_reg;
       reg [   ROW_W-1:0] load_idx_b_reg   [1:SK_NLANE-1];
+      reg [SK_NLANE-1:1] load_ipar_b_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -225,10 +237,12 @@ module sk_array (
         for (stage = 1; stage < SK_NLANE; stage = stage + 1) begin
           load_idx_b_reg[stage] <= stage_idx_b[stage-1];
         end
+        load_ipar_b_reg <= stage_ipar_b[SK_NLANE-2:0];
       end
 
       assign stage_valid_b  = {load_valid_b_reg, wrowb_valid};
       assign stage_idx_b[0] = wrowb_idx;
+      assign stage_ipar_b   = {load_ipar_b_reg, wrowb_ipar};
 
       for (j = 1; j < SK_NLANE; j = j + 1) begin : g_stage_b
         assign stage_idx_b[j] = load_idx_b_reg[j];
@@ -267,10 +281,11 @@ module sk_array (
       end
     end else begin : g_no_port_b
       /* verilator lint_off UNUSEDSIGNAL */  // port B exists for the sparse build only
-      wire unused_b = ^{wrowb_valid, wrowb_idx, wrowb_u, wrowb_uc};
+      wire unused_b = ^{wrowb_valid, wrowb_idx, wrowb_u, wrowb_uc, wrowb_ipar};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign stage_valid_b = {SK_NLANE{1'b0}};
+      assign stage_ipar_b  = {SK_NLANE{1'b0}};
       assign col_u_load_b  = {(SK_NCOL * SK_U_W) {1'b0}};
       assign col_uc_load_b = {SK_UC_W{1'b0}};
 
@@ -279,6 +294,33 @@ module sk_array (
       end
     end
   endgenerate
+
+  // ===========================================================================
+  // Row index parity
+  // ===========================================================================
+  // Checked at every column where a row index selects the PE row to load
+  reg ridx_fail_reg;
+  reg ridx_bad;
+
+  always @* begin : ridx_check
+    integer col;
+
+    ridx_bad = 1'b0;
+    for (col = 0; col < SK_NLANE; col = col + 1) begin
+      ridx_bad = ridx_bad | (stage_valid[col] & (^{stage_idx[col], stage_ipar[col]}))
+          | (stage_valid_b[col] & (^{stage_idx_b[col], stage_ipar_b[col]}));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ridx_fail_reg <= 1'b0;
+    end else begin
+      ridx_fail_reg <= ridx_bad;
+    end
+  end
+
+  assign ridx_fail = ridx_fail_reg;
 
   // ===========================================================================
   // PE grid

@@ -43,7 +43,10 @@ module sk_cluster (
     sw_acc_half,
     sw_pass,
     sw_done,
+    cl_stop,
+    cl_busy,
     sd_len,
+    bl_wr_en,
     bl_rd_en,
     bl_rd_addr,
     bl_rd_data,
@@ -123,7 +126,10 @@ module sk_cluster (
   input wire sw_acc_half;
   input wire [SK_PASS_W-1:0] sw_pass;
   output wire sw_done;
+  input wire cl_stop;
+  output wire cl_busy;
   input wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
+  input wire [SK_NARR-1:0] bl_wr_en;
   output wire [SK_NARR-1:0] bl_rd_en;
   output wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   input wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
@@ -204,6 +210,7 @@ module sk_cluster (
   // ===========================================================================
   wire [       SK_NARR*LANES_W-1:0] lanes;
   wire [       SK_NARR*SK_NROW-1:0] vpar_fail;
+  wire [               SK_NARR-1:0] ridx_fail;
 
   // Array inputs, from the shared issue (dense) or the walkers (sparse)
   wire [               SK_NARR-1:0] arr_in_valid;
@@ -212,10 +219,12 @@ module sk_cluster (
   wire [         SK_NARR*ROW_W-1:0] arr_wrow_idx;
   wire [SK_NARR*SK_NCOL*SK_U_W-1:0] arr_wrow_u;
   wire [       SK_NARR*SK_UC_W-1:0] arr_wrow_uc;
+  wire [               SK_NARR-1:0] arr_wrow_ipar;
   wire [               SK_NARR-1:0] arr_wrowb_valid;
   wire [         SK_NARR*ROW_W-1:0] arr_wrowb_idx;
   wire [SK_NARR*SK_NCOL*SK_U_W-1:0] arr_wrowb_u;
   wire [       SK_NARR*SK_UC_W-1:0] arr_wrowb_uc;
+  wire [               SK_NARR-1:0] arr_wrowb_ipar;
 
   generate
     for (p = 0; p < SK_NARR; p = p + 1) begin : g_array
@@ -231,12 +240,15 @@ module sk_cluster (
           .wrow_idx   (arr_wrow_idx[p*ROW_W+:ROW_W]),
           .wrow_u     (arr_wrow_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
           .wrow_uc    (arr_wrow_uc[p*SK_UC_W+:SK_UC_W]),
+          .wrow_ipar  (arr_wrow_ipar[p]),
           .wrowb_valid(arr_wrowb_valid[p]),
           .wrowb_idx  (arr_wrowb_idx[p*ROW_W+:ROW_W]),
           .wrowb_u    (arr_wrowb_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
           .wrowb_uc   (arr_wrowb_uc[p*SK_UC_W+:SK_UC_W]),
+          .wrowb_ipar (arr_wrowb_ipar[p]),
           .lanes      (lanes[p*LANES_W+:LANES_W]),
-          .vpar_fail  (vpar_fail[p*SK_NROW+:SK_NROW])
+          .vpar_fail  (vpar_fail[p*SK_NROW+:SK_NROW]),
+          .ridx_fail  (ridx_fail[p])
       );
     end
   endgenerate
@@ -319,6 +331,8 @@ module sk_cluster (
   wire [        SK_PASS_W-1:0] walk_fail_pass;
   wire [SK_NARR*SK_SLOT_W-1:0] vpar_slots;
   wire [        SK_PASS_W-1:0] vpar_pass;
+  wire [        SK_PASS_W-1:0] ridx_pass;
+  wire [          SK_NARR-1:0] ridx_report;
 
   generate
     if (SPARSE == 0) begin : g_dense
@@ -328,10 +342,12 @@ module sk_cluster (
       assign arr_wrow_idx     = {SK_NARR{wrow_idx}};
       assign arr_wrow_u       = wrow_u;
       assign arr_wrow_uc      = wrow_uc;
+      assign arr_wrow_ipar    = {SK_NARR{^wrow_idx}};
       assign arr_wrowb_valid  = {SK_NARR{1'b0}};
       assign arr_wrowb_idx    = {(SK_NARR * ROW_W) {1'b0}};
       assign arr_wrowb_u      = {(SK_NARR * SK_NCOL * SK_U_W) {1'b0}};
       assign arr_wrowb_uc     = {(SK_NARR * SK_UC_W) {1'b0}};
+      assign arr_wrowb_ipar   = {SK_NARR{1'b0}};
 
       assign acc_issue_valid  = tag_valid_reg[ISSUE_LAT];
       assign acc_issue_slot   = tag_slot_reg[ISSUE_LAT];
@@ -348,24 +364,70 @@ module sk_cluster (
 
       assign vpar_slots       = {SK_NARR{tag_slot_reg[VPAR_LAT]}};
       assign vpar_pass        = tag_pass_reg[VPAR_LAT];
-      assign walk_fail        = 2'b00;
-      assign walk_fail_pass   = {SK_PASS_W{1'b0}};
 
-      assign sw_ready         = 1'b0;
-      assign sw_done          = 1'b0;
-      assign bl_rd_en         = {SK_NARR{1'b0}};
-      assign bl_rd_addr       = {(SK_NARR * SK_BL_AW) {1'b0}};
-      assign wb_rd_en         = {SK_NARR{1'b0}};
-      assign wb_rd_addr       = {(SK_NARR * SK_WB_AW) {1'b0}};
-      assign svb_rd_en        = {SK_NARR{1'b0}};
-      assign svb_rd_half      = 1'b0;
-      assign svb_rd_guest     = {SK_NARR{1'b0}};
-      assign svb_rd_addr      = {(SK_NARR * SK_SVB_AW) {1'b0}};
-      assign cl_rd_pass       = {SK_PASS_W{1'b0}};
+      // A row index failure belongs to a block whose swap is no more than 8
+      // cycles away. It is charged to the oldest item taken in the last 8
+      // cycles, or held until the next item when there is none, because the
+      // pass tag of an idle input names no pass.
+      reg                 ridx_held_reg;
+      reg [  SK_NARR-1:0] ridx_held_mask_reg;
+      reg                 ridx_recent;
+      reg [SK_PASS_W-1:0] ridx_recent_pass;
+
+      always @* begin : ridx_recent_select
+        integer stage;
+
+        ridx_recent      = 1'b0;
+        ridx_recent_pass = tag_pass_reg[1];
+        for (stage = 1; stage <= SK_NROW; stage = stage + 1) begin
+          if (tag_valid_reg[stage]) begin
+            ridx_recent      = 1'b1;
+            ridx_recent_pass = tag_pass_reg[stage];
+          end
+        end
+      end
+
+      wire ridx_release = ridx_held_reg & tag_valid_reg[1];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ridx_held_reg <= 1'b0;
+        end else if ((|ridx_fail) & ~ridx_recent) begin
+          ridx_held_reg <= 1'b1;
+        end else if (ridx_release) begin
+          ridx_held_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if ((|ridx_fail) & ~ridx_recent) begin
+          ridx_held_mask_reg <= ridx_fail | (ridx_held_reg ? ridx_held_mask_reg : {SK_NARR{1'b0}});
+        end
+      end
+
+      assign ridx_report      = (ridx_recent ? ridx_fail : {SK_NARR{1'b0}})
+          | (ridx_release ? ridx_held_mask_reg : {SK_NARR{1'b0}});
+      assign ridx_pass = ridx_release ? tag_pass_reg[1] : ridx_recent_pass;
+      assign walk_fail = 2'b00;
+      assign walk_fail_pass = {SK_PASS_W{1'b0}};
+
+      assign sw_ready = 1'b0;
+      assign sw_done = 1'b0;
+      assign bl_rd_en = {SK_NARR{1'b0}};
+      assign bl_rd_addr = {(SK_NARR * SK_BL_AW) {1'b0}};
+      assign wb_rd_en = {SK_NARR{1'b0}};
+      assign wb_rd_addr = {(SK_NARR * SK_WB_AW) {1'b0}};
+      assign svb_rd_en = {SK_NARR{1'b0}};
+      assign svb_rd_half = 1'b0;
+      assign svb_rd_guest = {SK_NARR{1'b0}};
+      assign svb_rd_addr = {(SK_NARR * SK_SVB_AW) {1'b0}};
+      assign cl_rd_pass = {SK_PASS_W{1'b0}};
+      assign cl_busy = cl_in_valid;
 
       /* verilator lint_off UNUSEDSIGNAL */  // the chunk command and its ports exist for the sparse build only
       wire unused_sparse = ^{sw_valid, sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half,
-                             sw_acc_half, sw_pass, sd_len, bl_rd_data, wb_rd_data};
+                             sw_acc_half, sw_pass, sd_len, bl_rd_data, wb_rd_data, cl_stop,
+                             bl_wr_en};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_sparse
       // Stages counted from the bank read of a slot's row: V read (5), array
@@ -374,12 +436,14 @@ module sk_cluster (
       localparam integer IN_STAGE = VRD_STAGE + SK_SPAD_RD_LAT;
       localparam integer ACC_STAGE = IN_STAGE + ISSUE_LAT;
       localparam integer VPAR_STAGE = IN_STAGE + VPAR_LAT;
+      localparam integer RIDX_FIRST = SK_SPAD_RD_LAT + 2;
+      localparam integer RIDX_STAGE = IN_STAGE + SK_NLANE;
 
-      // Chunk command
+      // Chunk commands: one running and one waiting behind it
       reg                   busy_reg;
-      reg                   start_reg;
+      reg                   end_reg;
       reg                   done_reg;
-      reg                   cmd_first_reg;
+      reg                   pass_end_reg;
       reg                   cmd_last_reg;
       reg  [SK_CHUNK_W-1:0] cmd_chunk_reg;
       reg  [           2:0] cmd_ntiles_reg;
@@ -387,50 +451,90 @@ module sk_cluster (
       reg                   cmd_acc_half_reg;
       reg  [ SK_PASS_W-1:0] cmd_pass_reg;
 
-      wire [   SK_NARR-1:0] walk_active;
+      reg                   next_valid_reg;
+      reg                   next_first_reg;
+      reg                   next_last_reg;
+      reg  [SK_CHUNK_W-1:0] next_chunk_reg;
+      reg  [           2:0] next_ntiles_reg;
+      reg                   next_v_half_reg;
+      reg                   next_acc_half_reg;
+      reg  [ SK_PASS_W-1:0] next_pass_reg;
+
+      wire [   SK_NARR-1:0] walk_finish;
       wire [   SK_NARR-1:0] walk_rd_en;
+      wire [   SK_NARR-1:0] walk_in_valid;
       wire [   SK_NARR-1:0] walk_waddr_fail;
       wire [   SK_NARR-1:0] walk_vaddr_fail;
-      reg  [    IN_STAGE:1] any_rd_reg;
+      reg  [  RIDX_STAGE:1] any_rd_reg;
 
-      // A new command waits 3 cycles after the last bank read, so that the
-      // list reads of a new pass never return with V data of the pass before
-      // and cl_rd_pass names one pass per cycle.
-      wire                  recent_read = |any_rd_reg[3:1];
+      // Every walker starts the waiting command together, in the cycle after
+      // the last bank read of the running one, so the cluster never holds two
+      // commands in one stage. sw_done and the pass-end marker keep their
+      // timing from that last read.
       wire                  take = sw_valid & sw_ready;
-      wire                  chunk_end = busy_reg & ~start_reg & ~(|walk_active);
-      wire                  pass_end = chunk_end & cmd_last_reg;
+      wire                  all_finish = &walk_finish;
+      wire                  chunk_end = busy_reg & all_finish;
+      wire                  start_now = next_valid_reg & (~busy_reg | all_finish);
 
-      assign sw_ready = ~rst & ~busy_reg & ~recent_read;
+      assign sw_ready = ~rst & ~next_valid_reg;
       assign sw_done  = done_reg;
 
       always @(posedge clk) begin
         if (rst) begin
-          busy_reg  <= 1'b0;
-          start_reg <= 1'b0;
-          done_reg  <= 1'b0;
+          busy_reg       <= 1'b0;
+          next_valid_reg <= 1'b0;
+          end_reg        <= 1'b0;
+          done_reg       <= 1'b0;
+          pass_end_reg   <= 1'b0;
         end else begin
-          start_reg <= take;
-          done_reg  <= chunk_end;
-          if (take) begin
+          end_reg      <= chunk_end;
+          done_reg     <= end_reg;
+          pass_end_reg <= chunk_end & cmd_last_reg;
+          if (start_now) begin
             busy_reg <= 1'b1;
           end else if (chunk_end) begin
             busy_reg <= 1'b0;
+          end
+          if (take) begin
+            next_valid_reg <= 1'b1;
+          end else if (start_now) begin
+            next_valid_reg <= 1'b0;
           end
         end
       end
 
       always @(posedge clk) begin
         if (take) begin
-          cmd_first_reg    <= sw_first;
-          cmd_last_reg     <= sw_last;
-          cmd_chunk_reg    <= sw_chunk;
-          cmd_ntiles_reg   <= sw_ntiles;
-          cmd_v_half_reg   <= sw_v_half;
-          cmd_acc_half_reg <= sw_acc_half;
-          cmd_pass_reg     <= sw_pass;
+          next_first_reg    <= sw_first;
+          next_last_reg     <= sw_last;
+          next_chunk_reg    <= sw_chunk;
+          next_ntiles_reg   <= sw_ntiles;
+          next_v_half_reg   <= sw_v_half;
+          next_acc_half_reg <= sw_acc_half;
+          next_pass_reg     <= sw_pass;
+        end
+        if (start_now) begin
+          cmd_last_reg     <= next_last_reg;
+          cmd_chunk_reg    <= next_chunk_reg;
+          cmd_ntiles_reg   <= next_ntiles_reg;
+          cmd_v_half_reg   <= next_v_half_reg;
+          cmd_acc_half_reg <= next_acc_half_reg;
+          cmd_pass_reg     <= next_pass_reg;
         end
       end
+
+      // Busy cycles: an array takes a valid (tile, block) pair
+      reg busy_out_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_out_reg <= 1'b0;
+        end else begin
+          busy_out_reg <= |walk_in_valid;
+        end
+      end
+
+      assign cl_busy = busy_out_reg;
 
       // Context of the reads, by stage. Every read of one cycle belongs to
       // the command held in that cycle, so one shared copy serves all arrays.
@@ -445,12 +549,12 @@ module sk_cluster (
         integer stage;
 
         if (rst) begin
-          any_rd_reg   <= {IN_STAGE{1'b0}};
+          any_rd_reg   <= {RIDX_STAGE{1'b0}};
           ctx_last_reg <= {ACC_STAGE{1'b0}};
         end else begin
           any_rd_reg[1]   <= |walk_rd_en;
-          ctx_last_reg[1] <= pass_end;
-          for (stage = 2; stage <= IN_STAGE; stage = stage + 1) begin
+          ctx_last_reg[1] <= pass_end_reg;
+          for (stage = 2; stage <= RIDX_STAGE; stage = stage + 1) begin
             any_rd_reg[stage] <= any_rd_reg[stage-1];
           end
           for (stage = 2; stage <= ACC_STAGE; stage = stage + 1) begin
@@ -463,7 +567,7 @@ module sk_cluster (
         integer stage;
 
         ctx_acc_half_reg[1] <= cmd_acc_half_reg;
-        ctx_par_reg[1]      <= ^{cmd_acc_half_reg, cmd_pass_reg, pass_end};
+        ctx_par_reg[1]      <= ^{cmd_acc_half_reg, cmd_pass_reg, pass_end_reg};
         ctx_v_half_reg[1]   <= cmd_v_half_reg;
         ctx_ntiles_reg[1]   <= cmd_ntiles_reg;
         ctx_pass_reg[1]     <= cmd_pass_reg;
@@ -482,6 +586,8 @@ module sk_cluster (
         end
       end
 
+      // Where the V data of one pass returns together with the bank data of
+      // the next, the older pass is named. Its rerun rewinds the newer one too.
       assign svb_rd_half = ctx_v_half_reg[VRD_STAGE];
       assign cl_rd_pass  = any_rd_reg[IN_STAGE] ? ctx_pass_reg[IN_STAGE]
                                                 : ctx_pass_reg[SK_SPAD_RD_LAT];
@@ -496,9 +602,11 @@ module sk_cluster (
         sk_sparse_walk u_walk (
             .clk         (clk),
             .rst         (rst),
-            .start       (start_reg),
-            .start_first (cmd_first_reg),
+            .start       (start_now),
+            .start_first (next_first_reg),
             .chunk       (cmd_chunk_reg),
+            .next_chunk  (next_chunk_reg),
+            .inval       (cl_stop | bl_wr_en[p]),
             .len         (sd_len[p*SK_BLKCNT_W+:SK_BLKCNT_W]),
             .ntiles      (ctx_ntiles_reg[VRD_STAGE-1]),
             .bl_rd_en    (bl_rd_en[p]),
@@ -510,27 +618,30 @@ module sk_cluster (
             .svb_rd_en   (svb_rd_en[p]),
             .svb_rd_guest(svb_rd_guest[p]),
             .svb_rd_addr (svb_rd_addr[p*SK_SVB_AW+:SK_SVB_AW]),
-            .in_valid    (arr_in_valid[p]),
+            .in_valid    (walk_in_valid[p]),
             .in_swap     (arr_in_swap[p]),
             .wrow_valid  (arr_wrow_valid[p]),
             .wrow_idx    (arr_wrow_idx[p*ROW_W+:ROW_W]),
             .wrow_u      (arr_wrow_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
             .wrow_uc     (arr_wrow_uc[p*SK_UC_W+:SK_UC_W]),
+            .wrow_ipar   (arr_wrow_ipar[p]),
             .wrowb_valid (arr_wrowb_valid[p]),
             .wrowb_idx   (arr_wrowb_idx[p*ROW_W+:ROW_W]),
             .wrowb_u     (arr_wrowb_u[p*SK_NCOL*SK_U_W+:SK_NCOL*SK_U_W]),
             .wrowb_uc    (arr_wrowb_uc[p*SK_UC_W+:SK_UC_W]),
+            .wrowb_ipar  (arr_wrowb_ipar[p]),
             .item_first  (walk_first[p]),
             .item_addr   (walk_addr[p*SK_ACCB_AW+:SK_ACCB_AW]),
             .item_par    (walk_par[p]),
             .item_slot   (walk_slot[p*SK_SLOT_W+:SK_SLOT_W]),
-            .active      (walk_active[p]),
+            .finish      (walk_finish[p]),
             .waddr_fail  (walk_waddr_fail[p]),
             .vaddr_fail  (walk_vaddr_fail[p])
         );
       end
 
-      assign wb_rd_en = walk_rd_en;
+      assign wb_rd_en     = walk_rd_en;
+      assign arr_in_valid = walk_in_valid;
 
       // Item tags from the array input to the accumulate issue
       reg [           SK_NARR-1:0] item_valid_reg[1:ISSUE_LAT];
@@ -607,6 +718,25 @@ module sk_cluster (
       assign walk_fail      = walk_fail_reg;
       assign walk_fail_pass = walk_fail_pass_reg;
 
+      // A row index failure comes from a bank read 4 to 16 cycles back. It
+      // is charged to the oldest pass with a read in that window, which has
+      // not committed and is no newer than the row's own pass.
+      reg [SK_PASS_W-1:0] ridx_pass_pick;
+
+      always @* begin : ridx_pass_select
+        integer stage;
+
+        ridx_pass_pick = ctx_pass_reg[RIDX_FIRST];
+        for (stage = RIDX_FIRST; stage <= RIDX_STAGE; stage = stage + 1) begin
+          if (any_rd_reg[stage]) begin
+            ridx_pass_pick = ctx_pass_reg[stage];
+          end
+        end
+      end
+
+      assign ridx_report = ridx_fail;
+      assign ridx_pass   = ridx_pass_pick;
+
       /* verilator lint_off UNUSEDSIGNAL */  // the shared issue carries nothing in the sparse build
       wire unused_dense = ^{cl_in_valid, cl_in_swap, wrow_valid, wrow_idx, wrow_u, wrow_uc,
                             tag_valid_reg, tag_first_reg, tag_last_reg, tag_half_reg, tag_par_reg,
@@ -623,6 +753,8 @@ module sk_cluster (
   // parity failures in the same cycle and win, then tag failures, and the
   // lowest array wins within a kind. The V parity syndrome is the mask of
   // failing channels, and the tag syndrome the mask of failing tag checks.
+  // A row index parity failure is reported as a lane failure of its array
+  // with syndrome 0, which a broken lane relation never gives.
   reg                 err_valid_reg;
   reg [ SK_SRC_W-1:0] err_src_reg;
   reg [SK_KIND_W-1:0] err_kind_reg;
@@ -655,6 +787,17 @@ module sk_cluster (
         err_slot_next     = vpar_slots[array*SK_SLOT_W+:SK_SLOT_W];
         err_syndrome_next = {{(32 - SK_NROW) {1'b0}}, vpar_fail[array*SK_NROW+:SK_NROW]};
         err_pass_next     = vpar_pass;
+      end
+    end
+
+    for (array = SK_NARR - 1; array >= 0; array = array - 1) begin
+      if (ridx_report[array]) begin
+        err_valid_next    = 1'b1;
+        err_src_next      = array[SK_SRC_W-1:0];
+        err_kind_next     = SK_KIND_LANE;
+        err_slot_next     = {SK_SLOT_W{1'b0}};
+        err_syndrome_next = 32'd0;
+        err_pass_next     = ridx_pass;
       end
     end
 

@@ -83,7 +83,9 @@ module sk_seq_chunk (
   reg [2:0] cur_ntiles_reg;
   reg [SEQ_W-1:0] cur_wt_seq_reg;
   reg [SEQ_W-1:0] cur_vseq_reg;
-  reg open_reg;
+  reg [1:0] open_reg;
+  reg [SK_PASS_W-1:0] old_pass_reg;
+  reg [SK_PASS_W-1:0] young_pass_reg;
   reg [SEQ_W-1:0] v_rel_reg;
   reg [SEQ_W-1:0] v_near_seq_reg;
   reg [SK_DONE_BOUND_W-1:0] age_reg;
@@ -107,11 +109,14 @@ module sk_seq_chunk (
   wire pass_ready = (load_ptr_reg != walk_ptr);
   wire sw_accept = sw_valid_reg & sw_ready;
 
-  // A late done after a lost command is dropped. A loss waits while another
-  // progress report takes the log in the same cycle.
+  // Up to two commands are open, the one the walkers run and the one waiting
+  // behind it, and the bound runs on the older. A late done after a lost
+  // command is dropped. A loss waits while another progress report takes
+  // the log in the same cycle.
+  wire open_any = (open_reg != 2'd0);
   wire age_end = (age_reg == SK_DONE_BOUND[SK_DONE_BOUND_W-1:0] - 1'b1);
-  wire done_now = open_reg & sw_done;
-  wire lost_now = open_reg & ~sw_done & age_end & ~lost_hold;
+  wire done_now = open_any & sw_done;
+  wire lost_now = open_any & ~sw_done & age_end & ~lost_hold;
   wire answered = done_now | lost_now;
 
   // =========================================================================
@@ -129,7 +134,8 @@ module sk_seq_chunk (
   wire v_ready = (v_ahead < v_filled);
   wire acc_ready = (acc_ahead < 2);
 
-  wire raise = ~halt & cur_valid_reg & ~sw_valid_reg & ~open_reg & wt_ready & v_ready & acc_ready;
+  wire raise = ~halt & cur_valid_reg & ~sw_valid_reg & (open_reg != 2'd2) & wt_ready & v_ready &
+      acc_ready;
   wire load = ~halt & ~cur_valid_reg & pass_ready;
 
   assign rd_ptr = load_ptr_reg[RING_AW-1:0];
@@ -170,19 +176,19 @@ module sk_seq_chunk (
   // A V half is released by the done of the chunk that reads it. The next
   // fill into it is taken two cycles later at the earliest, so its first
   // write comes SK_VF_WR_LAT + 2 cycles after the done, after the last V
-  // read of the chunk's last block.
+  // read of the chunk's last block. A halt withdraws a command not yet
+  // taken, because a rewind or the job end follows every halt.
   always @(posedge clk) begin
     if (rst | start | rewind) begin
       sw_valid_reg   <= 1'b0;
-      open_reg       <= 1'b0;
+      open_reg       <= 2'd0;
       v_rel_reg      <= {SEQ_W{1'b0}};
       v_near_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       if (raise) sw_valid_reg <= 1'b1;
-      else if (sw_ready) sw_valid_reg <= 1'b0;
+      else if (sw_ready | halt) sw_valid_reg <= 1'b0;
 
-      if (sw_accept) open_reg <= 1'b1;
-      else if (answered) open_reg <= 1'b0;
+      open_reg <= open_reg + {1'b0, sw_accept} - {1'b0, answered};
 
       if (answered) v_rel_reg <= v_rel_reg + 1'b1;
       if (vf_near) v_near_seq_reg <= v_near_seq_reg + 1'b1;
@@ -202,7 +208,18 @@ module sk_seq_chunk (
   end
 
   always @(posedge clk) begin
-    if (rst | start | rewind | ~open_reg | answered) begin
+    if (sw_accept & (~open_any | (answered & (open_reg == 2'd1)))) begin
+      old_pass_reg <= sw_pass_reg;
+    end else if (answered) begin
+      old_pass_reg <= young_pass_reg;
+    end
+    if (sw_accept) begin
+      young_pass_reg <= sw_pass_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | start | rewind | ~open_any | answered) begin
       age_reg <= {SK_DONE_BOUND_W{1'b0}};
     end else if (~age_end) begin
       age_reg <= age_reg + 1'b1;
@@ -219,8 +236,8 @@ module sk_seq_chunk (
   assign sw_pass     = sw_pass_reg;
 
   assign v_rel_seq   = v_rel_reg;
-  assign busy        = sw_valid_reg | open_reg;
+  assign busy        = sw_valid_reg | open_any;
   assign lost        = lost_now;
-  assign lost_pass   = sw_pass_reg;
+  assign lost_pass   = old_pass_reg;
 
 endmodule

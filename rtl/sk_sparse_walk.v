@@ -7,6 +7,8 @@ module sk_sparse_walk (
     start,
     start_first,
     chunk,
+    next_chunk,
+    inval,
     len,
     ntiles,
     bl_rd_en,
@@ -24,15 +26,17 @@ module sk_sparse_walk (
     wrow_idx,
     wrow_u,
     wrow_uc,
+    wrow_ipar,
     wrowb_valid,
     wrowb_idx,
     wrowb_u,
     wrowb_uc,
+    wrowb_ipar,
     item_first,
     item_addr,
     item_par,
     item_slot,
-    active,
+    finish,
     waddr_fail,
     vaddr_fail
 );
@@ -64,6 +68,8 @@ module sk_sparse_walk (
   input wire start;
   input wire start_first;
   input wire [SK_CHUNK_W-1:0] chunk;
+  input wire [SK_CHUNK_W-1:0] next_chunk;
+  input wire inval;
   input wire [SK_BLKCNT_W-1:0] len;
   input wire [2:0] ntiles;
   output wire bl_rd_en;
@@ -81,15 +87,17 @@ module sk_sparse_walk (
   output wire [ROW_W-1:0] wrow_idx;
   output wire [SK_WB_ROW_DW-1:0] wrow_u;
   output wire [SK_UC_W-1:0] wrow_uc;
+  output wire wrow_ipar;
   output wire wrowb_valid;
   output wire [ROW_W-1:0] wrowb_idx;
   output wire [SK_WB_ROW_DW-1:0] wrowb_u;
   output wire [SK_UC_W-1:0] wrowb_uc;
+  output wire wrowb_ipar;
   output wire item_first;
   output wire [SK_ACCB_AW-1:0] item_addr;
   output wire item_par;
   output wire [SK_SLOT_W-1:0] item_slot;
-  output wire active;
+  output wire finish;
   output wire waddr_fail;
   output wire vaddr_fail;
 
@@ -97,39 +105,77 @@ module sk_sparse_walk (
   // List prefetch
   // ===========================================================================
   // Entries are read ahead into a small queue so that the chunk test of the
-  // next block costs no cycle. A pass start drops the queue and the reads in
-  // flight and reads again from entry 0.
-  wire flush = start & start_first;
+  // next block costs no cycle. Once a pass has fetched its whole list, the
+  // fetch wraps to entry 0 and reads the head of the next pass ahead, marked
+  // with the other lap bit. That read-ahead is used only while the list and
+  // its length are unchanged since it was read; otherwise a pass start drops
+  // the queue and the reads in flight and reads again from entry 0.
+  reg ahead_en_reg;
+  reg [SK_BLKCNT_W-1:0] lap_len_reg;
+  reg cons_lap_reg;
+  reg fetch_lap_reg;
+  reg fetch_on_reg;
+
+  wire ahead_live = ahead_en_reg & ~inval & (len == lap_len_reg);
+  wire fetch_ahead = (fetch_lap_reg != cons_lap_reg);
+  wire ahead_ok = ahead_live & fetch_ahead;
+  wire lap_flip = start & start_first & ahead_ok;
+  wire flush = start & start_first & ~ahead_ok;
   wire pop;
 
   reg [SK_BL_DW-1:0] queue_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] queue_lap_reg;
   reg [PTR_W-1:0] queue_head_reg;
   reg [PTR_W-1:0] queue_tail_reg;
   reg [PTR_W:0] queue_count_reg;
   reg [SK_BLKCNT_W-1:0] fetch_ptr_reg;
   reg lrd_en_reg;
+  reg lrd_lap_reg;
   reg [SK_BL_AW-1:0] lrd_addr_reg;
   reg [SK_SPAD_RD_LAT:1] lrd_back_reg;
+  reg [SK_SPAD_RD_LAT:1] lrd_back_lap_reg;
 
   wire push = lrd_back_reg[SK_SPAD_RD_LAT];
-  wire [     PTR_W+1:0]    queue_used = {1'b0, queue_count_reg} + {{(PTR_W + 1) {1'b0}}, lrd_en_reg}
+  wire [PTR_W+1:0] queue_used = {1'b0, queue_count_reg} + {{(PTR_W + 1) {1'b0}}, lrd_en_reg}
       + {{(PTR_W + 1) {1'b0}}, lrd_back_reg[1]} + {{(PTR_W + 1) {1'b0}}, push};
-  // Reading stops once the list end is fetched and starts again at the next
-  // pass start, so no read meets a decoder load of the banks and lists.
-  reg fetch_on_reg;
 
-  wire fetch_more = fetch_on_reg && (fetch_ptr_reg != len) && (queue_used < DEPTH[PTR_W+1:0]);
+  wire fetch_end = (fetch_ptr_reg == len);
+  wire wrap = fetch_on_reg & fetch_end & ~fetch_ahead & ahead_live;
+  wire fetch_more = fetch_on_reg && !fetch_end && (!fetch_ahead || ahead_live)
+      && (queue_used < DEPTH[PTR_W+1:0]);
 
+  // Read-ahead state
   always @(posedge clk) begin
     if (rst) begin
-      fetch_on_reg <= 1'b0;
+      ahead_en_reg  <= 1'b0;
+      fetch_on_reg  <= 1'b0;
+      cons_lap_reg  <= 1'b0;
+      fetch_lap_reg <= 1'b0;
     end else if (flush) begin
-      fetch_on_reg <= 1'b1;
-    end else if (fetch_ptr_reg == len) begin
-      fetch_on_reg <= 1'b0;
+      ahead_en_reg  <= ~inval;
+      fetch_on_reg  <= 1'b1;
+      fetch_lap_reg <= cons_lap_reg;
+    end else begin
+      ahead_en_reg <= ahead_live;
+      if (lap_flip) begin
+        cons_lap_reg <= ~cons_lap_reg;
+        fetch_on_reg <= 1'b1;
+      end else if ((fetch_ahead & ~ahead_live) | (fetch_end & ~wrap)) begin
+        fetch_on_reg <= 1'b0;
+      end
+      if (wrap) begin
+        fetch_lap_reg <= ~fetch_lap_reg;
+      end
     end
   end
 
+  always @(posedge clk) begin
+    if (flush) begin
+      lap_len_reg <= len;
+    end
+  end
+
+  // Queue and list reads
   always @(posedge clk) begin
     if (rst) begin
       lrd_en_reg      <= 1'b0;
@@ -155,7 +201,9 @@ module sk_sparse_walk (
       if (pop) begin
         queue_head_reg <= queue_head_reg + 1'b1;
       end
-      if (fetch_more) begin
+      if (wrap) begin
+        fetch_ptr_reg <= {SK_BLKCNT_W{1'b0}};
+      end else if (fetch_more) begin
         fetch_ptr_reg <= fetch_ptr_reg + 1'b1;
       end
     end
@@ -164,55 +212,77 @@ module sk_sparse_walk (
   always @(posedge clk) begin
     if (flush) begin
       lrd_addr_reg <= {SK_BL_AW{1'b0}};
+      lrd_lap_reg  <= cons_lap_reg;
     end else begin
       lrd_addr_reg <= fetch_ptr_reg[SK_BL_AW-1:0];
+      lrd_lap_reg  <= fetch_lap_reg;
     end
+    lrd_back_lap_reg <= {lrd_back_lap_reg[SK_SPAD_RD_LAT-1:1], lrd_lap_reg};
     if (push) begin
-      queue_reg[queue_tail_reg] <= bl_rd_data;
+      queue_reg[queue_tail_reg]     <= bl_rd_data;
+      queue_lap_reg[queue_tail_reg] <= lrd_back_lap_reg[SK_SPAD_RD_LAT];
     end
   end
 
   assign bl_rd_en   = lrd_en_reg;
   assign bl_rd_addr = lrd_addr_reg;
 
+  // Reads of the current lap still in flight
+  reg cur_in_flight;
+
+  always @* begin : in_flight
+    integer stage;
+
+    cur_in_flight = lrd_en_reg & (lrd_lap_reg == cons_lap_reg);
+    for (stage = 1; stage <= SK_SPAD_RD_LAT; stage = stage + 1) begin
+      cur_in_flight = cur_in_flight | (lrd_back_reg[stage] & (lrd_back_lap_reg[stage] == cons_lap_reg));
+    end
+  end
+
   // Head entry
   wire [SK_BL_DW-1:0] head = queue_reg[queue_head_reg];
-  wire                head_guest = head[SK_BL_DW-1];
-  wire [    KB_W-1:0] head_kb = head[8+:KB_W];
-  wire [         7:0] head_cb = head[7:0];
-  wire                head_ready = (queue_count_reg != {(PTR_W + 1) {1'b0}});
-  wire                head_match = head_ready && (head_cb[7:CBL_W] == chunk);
-  wire                list_end = (fetch_ptr_reg == len) && !lrd_en_reg && !(|lrd_back_reg);
+  wire head_lap = queue_lap_reg[queue_head_reg];
+  wire head_guest = head[SK_BL_DW-1];
+  wire [KB_W-1:0] head_kb = head[8+:KB_W];
+  wire [7:0] head_cb = head[7:0];
+  wire head_ready = (queue_count_reg != {(PTR_W + 1) {1'b0}});
+  wire list_end = (fetch_ahead | fetch_end) & ~cur_in_flight;
+
+  wire head_match = head_ready && (head_lap == cons_lap_reg) && (head_cb[7:CBL_W] == chunk);
+  wire take_lap = lap_flip ? ~cons_lap_reg : cons_lap_reg;
+  wire head_take = head_ready && (head_lap == take_lap) && (head_cb[7:CBL_W] == next_chunk);
 
   // ===========================================================================
   // Block issue
   // ===========================================================================
   // A block reads its 4 bank words in 4 cycles, and the next block of the
-  // chunk follows without a gap.
-  reg                 active_reg;
-  reg                 rd_en_reg;
-  reg  [     Q_W-1:0] rd_q_reg;
-  reg  [SK_BL_AW-1:0] blk_idx_reg;
-  reg  [SK_BL_AW-1:0] cons_ptr_reg;
-  reg                 blk_guest_reg;
-  reg  [    KB_W-1:0] blk_kb_reg;
-  reg  [   CBL_W-1:0] blk_cb_reg;
-  reg                 blk_first_reg;
-  reg                 blk_par_reg;
-  reg                 blk_vpar_reg;
-  reg                 waddr_par_reg;
-  reg  [   FLAGS-1:0] seen_reg;
+  // chunk follows without a gap. A walker finishes its chunk in the cycle of
+  // its last bank read, and the next command may pop in that same cycle.
+  reg active_reg;
+  reg rd_en_reg;
+  reg [Q_W-1:0] rd_q_reg;
+  reg [SK_BL_AW-1:0] blk_idx_reg;
+  reg [SK_BL_AW-1:0] cons_ptr_reg;
+  reg blk_guest_reg;
+  reg [KB_W-1:0] blk_kb_reg;
+  reg [CBL_W-1:0] blk_cb_reg;
+  reg blk_first_reg;
+  reg blk_par_reg;
+  reg blk_vpar_reg;
+  reg waddr_par_reg;
+  reg [FLAGS-1:0] seen_reg;
 
-  wire                running = (active_reg | start) & ~flush;
-  wire                block_tail = rd_en_reg & (rd_q_reg != {Q_W{1'b1}});
-  wire                block_free = ~block_tail;
-  wire [      KB_W:0] head_flag = {head_guest, head_kb};
-  wire                head_first = ~seen_reg[head_flag];
-  wire                done = running & block_free & ~head_match & (head_ready | list_end);
+  wire block_tail = rd_en_reg & (rd_q_reg != {Q_W{1'b1}});
+  wire block_free = ~block_tail;
+  wire fin = block_free & ~head_match & (head_ready | list_end);
+  wire [KB_W:0] head_flag = {head_guest, head_kb};
+  wire [FLAGS-1:0] seen_base = lap_flip ? {FLAGS{1'b0}} : seen_reg;
+  wire head_first = ~seen_base[head_flag];
+  wire [SK_BL_AW-1:0] cons_base = lap_flip ? {SK_BL_AW{1'b0}} : cons_ptr_reg;
 
-  assign pop = running & block_free & head_match;
+  assign pop = block_free & (start ? (~flush & head_take) : (active_reg & head_match));
 
-  wire [SK_BL_AW-1:0] idx_next = pop ? cons_ptr_reg : blk_idx_reg;
+  wire [SK_BL_AW-1:0] idx_next = pop ? cons_base : blk_idx_reg;
   wire [     Q_W-1:0] q_next = pop ? {Q_W{1'b0}} : rd_q_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -223,10 +293,10 @@ module sk_sparse_walk (
       cons_ptr_reg <= {SK_BL_AW{1'b0}};
       seen_reg     <= {FLAGS{1'b0}};
     end else begin
-      if (flush) begin
+      if (start) begin
         active_reg <= 1'b1;
-      end else if (running) begin
-        active_reg <= ~done;
+      end else if (fin) begin
+        active_reg <= 1'b0;
       end
 
       rd_en_reg <= pop | block_tail;
@@ -237,20 +307,25 @@ module sk_sparse_walk (
       if (flush) begin
         cons_ptr_reg <= {SK_BL_AW{1'b0}};
       end else if (pop) begin
-        cons_ptr_reg <= cons_ptr_reg + 1'b1;
+        cons_ptr_reg <= cons_base + 1'b1;
+      end else if (lap_flip) begin
+        cons_ptr_reg <= {SK_BL_AW{1'b0}};
       end
 
       if (flush) begin
         seen_reg <= {FLAGS{1'b0}};
-      end else if (pop) begin
-        seen_reg[head_flag] <= 1'b1;
+      end else begin
+        seen_reg <= seen_base;
+        if (pop) begin
+          seen_reg[head_flag] <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (pop) begin
-      blk_idx_reg   <= cons_ptr_reg;
+      blk_idx_reg   <= cons_base;
       blk_guest_reg <= head_guest;
       blk_kb_reg    <= head_kb;
       blk_cb_reg    <= head_cb[CBL_W-1:0];
@@ -263,7 +338,7 @@ module sk_sparse_walk (
 
   assign wb_rd_en   = rd_en_reg;
   assign wb_rd_addr = {blk_idx_reg, rd_q_reg};
-  assign active     = active_reg;
+  assign finish     = ~active_reg | fin;
 
   // ===========================================================================
   // Stage pipeline
@@ -272,6 +347,7 @@ module sk_sparse_walk (
   reg [IN_STAGE:1] st_guest_reg;
   reg [IN_STAGE:1] st_first_reg;
   reg [IN_STAGE:1] st_par_reg;
+  reg [ROWB_STAGE:1] st_qpar_reg;
   reg [VRD_STAGE-1:1] st_vpar_reg;
   reg [Q_W-1:0] st_q_reg[1:IN_STAGE];
   reg [KB_W-1:0] st_kb_reg[1:IN_STAGE];
@@ -296,6 +372,7 @@ module sk_sparse_walk (
     st_guest_reg[1] <= blk_guest_reg;
     st_first_reg[1] <= blk_first_reg;
     st_par_reg[1]   <= blk_par_reg ^ (^rd_q_reg);
+    st_qpar_reg[1]  <= ^rd_q_reg;
     st_vpar_reg[1]  <= blk_vpar_reg ^ (^rd_q_reg);
     st_q_reg[1]     <= rd_q_reg;
     st_kb_reg[1]    <= blk_kb_reg;
@@ -306,6 +383,9 @@ module sk_sparse_walk (
       st_par_reg[stage]   <= st_par_reg[stage-1];
       st_q_reg[stage]     <= st_q_reg[stage-1];
       st_kb_reg[stage]    <= st_kb_reg[stage-1];
+    end
+    for (stage = 2; stage <= ROWB_STAGE; stage = stage + 1) begin
+      st_qpar_reg[stage] <= st_qpar_reg[stage-1];
     end
     for (stage = 2; stage < VRD_STAGE; stage = stage + 1) begin
       st_vpar_reg[stage] <= st_vpar_reg[stage-1];
@@ -427,12 +507,16 @@ module sk_sparse_walk (
     end
   end
 
+  // The row index of each port carries a parity bit from the slot pipe to
+  // the PE row that it loads, where the array checks it.
   reg                    rowa_valid_reg;
   reg [       ROW_W-1:0] rowa_idx_reg;
+  reg                    rowa_ipar_reg;
   reg [SK_WB_ROW_DW-1:0] rowa_u_reg;
   reg [     SK_UC_W-1:0] rowa_uc_reg;
   reg                    rowb_valid_reg;
   reg [       ROW_W-1:0] rowb_idx_reg;
+  reg                    rowb_ipar_reg;
   reg [SK_WB_ROW_DW-1:0] rowb_u_reg;
   reg [     SK_UC_W-1:0] rowb_uc_reg;
 
@@ -448,21 +532,25 @@ module sk_sparse_walk (
 
   always @(posedge clk) begin
     rowa_idx_reg <= {1'b0, st_q_reg[ROWA_STAGE]};
-    rowa_u_reg   <= rowa_data;
-    rowa_uc_reg  <= rowa_sum;
+    rowa_ipar_reg <= st_qpar_reg[ROWA_STAGE];
+    rowa_u_reg <= rowa_data;
+    rowa_uc_reg <= rowa_sum;
     rowb_idx_reg <= {1'b1, st_q_reg[ROWB_STAGE]};
-    rowb_u_reg   <= rowb_data;
-    rowb_uc_reg  <= rowb_sum;
+    rowb_ipar_reg <= ~st_qpar_reg[ROWB_STAGE];
+    rowb_u_reg <= rowb_data;
+    rowb_uc_reg <= rowb_sum;
   end
 
   assign wrow_valid  = rowa_valid_reg;
   assign wrow_idx    = rowa_idx_reg;
   assign wrow_u      = rowa_u_reg;
   assign wrow_uc     = rowa_uc_reg;
+  assign wrow_ipar   = rowa_ipar_reg;
   assign wrowb_valid = rowb_valid_reg;
   assign wrowb_idx   = rowb_idx_reg;
   assign wrowb_u     = rowb_u_reg;
   assign wrowb_uc    = rowb_uc_reg;
+  assign wrowb_ipar  = rowb_ipar_reg;
 
   // ===========================================================================
   // Array input and item tag

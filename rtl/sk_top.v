@@ -158,6 +158,8 @@ module sk_top #(
   wire [             SK_KIND_W-1:0] log_kind;
   wire [                      31:0] log_syndrome;
   wire                              busy_pulse;
+  wire                              seq_busy_pulse;
+  wire                              cl_busy;
 
   // Registers to DMA
   wire                              desc_req_valid;
@@ -469,7 +471,7 @@ module sk_top #(
       .log_src           (log_src),
       .log_kind          (log_kind),
       .log_syndrome      (log_syndrome),
-      .busy_pulse        (busy_pulse),
+      .busy_pulse        (seq_busy_pulse),
       .cfg_pad           (cfg_pad),
       .cfg_conv1         (cfg_conv1),
       .cfg_relu          (cfg_relu),
@@ -880,6 +882,10 @@ module sk_top #(
   // =========================================================================
   // Systolic cluster
   // =========================================================================
+  // The sparse build counts busy cycles where its list walkers feed the
+  // arrays, since the command window also holds their gaps.
+  assign busy_pulse = (SPARSE != 0) ? cl_busy : seq_busy_pulse;
+
   sk_cluster #(
       .SPARSE(SPARSE)
   ) u_cluster (
@@ -924,8 +930,11 @@ module sk_top #(
       .sw_acc_half     (sw_acc_half),
       .sw_pass         (sw_pass),
       .sw_done         (sw_done),
+      .cl_stop         (dma_stop),
+      .cl_busy         (cl_busy),
       .cl_rd_pass      (cl_rd_pass),
       .sd_len          (sd_len),
+      .bl_wr_en        (bl_wr_en),
       .svb_rd_en       (svb_rd_en),
       .svb_rd_half     (svb_rd_half),
       .svb_rd_guest    (svb_rd_guest),

@@ -226,17 +226,15 @@ module sk_cluster_chk (
   // ===========================================================================
   // Chunk commands (sparse build)
   // ===========================================================================
-  // One command in flight: sw_done ends it, and no command is taken between
-  // a take and its sw_done.
-  logic chunk_open;
+  // At most two commands are open, one running and one waiting, and each
+  // sw_done ends the older.
+  logic [1:0] chunk_open;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      chunk_open <= 1'b0;
-    end else if (sw_valid && sw_ready) begin
-      chunk_open <= 1'b1;
-    end else if (sw_done) begin
-      chunk_open <= 1'b0;
+      chunk_open <= 2'd0;
+    end else begin
+      chunk_open <= chunk_open + 2'(sw_valid && sw_ready) - 2'(sw_done);
     end
   end
 
@@ -246,10 +244,13 @@ module sk_cluster_chk (
   ));
 
   a_sw_done_in_chunk :
-  assert property (@(posedge clk) disable iff (rst) sw_done |-> chunk_open);
+  assert property (@(posedge clk) disable iff (rst) sw_done |-> chunk_open != 2'd0);
 
-  a_sw_one_open :
-  assert property (@(posedge clk) disable iff (rst) chunk_open |-> !sw_ready);
+  a_sw_two_open :
+  assert property (@(posedge clk) disable iff (rst) chunk_open == 2'd2 |-> !sw_ready);
+
+  c_sw_waiting :
+  cover property (@(posedge clk) disable iff (rst || SPARSE == 0) chunk_open == 2'd2);
 
   a_sparse_idle_dense :
   assert property (@(posedge clk) disable iff (rst)
