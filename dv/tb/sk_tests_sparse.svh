@@ -454,6 +454,72 @@
   // cycles for the same layer and memory latency, which +DENSE_CYCLES
   // carries from dense_target. The same blocks with every GUEST bit clear
   // are run for information.
+
+  // Parts of the job's cycles, seen at the cluster's ports and the
+  // sequencer's commit point. An idle cycle between the first and the last
+  // block read is a pass gap while the cluster holds a command, a wait for
+  // commit while the next pass may not start before the one two back has
+  // committed, and another wait otherwise.
+  typedef enum int {
+    PART_LOAD,
+    PART_FIRST_V,
+    PART_BLOCKS,
+    PART_GAPS,
+    PART_COMMIT,
+    PART_OTHER,
+    PART_TAIL
+  } target_part_e;
+
+  int unsigned     target_parts[PART_TAIL+1];
+  bit              target_watching;
+  longint unsigned target_load_end;
+  longint unsigned target_ended;
+
+  task target_watch();
+    longint unsigned load_end = 0;
+    longint unsigned first_read = 0;
+    longint unsigned last_read = 0;
+    longint unsigned ended = 0;
+    int unsigned     idle_since_read[PART_TAIL+1];
+    int unsigned     open_cmds = 0;
+    int unsigned     passes_taken = 0;
+    bit              reading;
+    int unsigned     ahead;
+
+    foreach (target_parts[k]) target_parts[k] = 0;
+    foreach (idle_since_read[k]) idle_since_read[k] = 0;
+    while (target_watching && ended == 0) begin
+      @(negedge env.sys.clk);
+      reading = |sk_tb_top.u_dut.wb_rd_en;
+      if (load_end == 0 && sk_tb_top.u_dut.sd_done === 1'b1) load_end = env.sys.cycle;
+      if (sk_tb_top.u_dut.u_seq.done_valid === 1'b1) ended = env.sys.cycle;
+      if (reading) begin
+        if (first_read == 0) first_read = env.sys.cycle;
+        last_read = env.sys.cycle;
+        target_parts[PART_BLOCKS]++;
+        foreach (idle_since_read[k]) begin
+          target_parts[k] += idle_since_read[k];
+          idle_since_read[k] = 0;
+        end
+      end else if (first_read != 0) begin
+        ahead = (passes_taken - int'(sk_tb_top.u_dut.u_seq.commit_ptr))
+                % (1 << $bits(sk_tb_top.u_dut.u_seq.commit_ptr));
+        if (open_cmds != 0) idle_since_read[PART_GAPS]++;
+        else if (ahead >= 2) idle_since_read[PART_COMMIT]++;
+        else idle_since_read[PART_OTHER]++;
+      end
+      if (sk_tb_top.u_dut.sw_valid === 1'b1 && sk_tb_top.u_dut.sw_ready === 1'b1) begin
+        open_cmds++;
+        if (sk_tb_top.u_dut.sw_first === 1'b1) passes_taken++;
+      end
+      if (sk_tb_top.u_dut.sw_done === 1'b1 && open_cmds != 0) open_cmds--;
+    end
+    target_parts[PART_FIRST_V] = int'(first_read - load_end);
+    target_parts[PART_TAIL]    = int'(ended - last_read);
+    target_load_end            = load_end;
+    target_ended               = ended;
+  endtask
+
   task sparse_target();
     sk_sparse_layer  layers     [2];
     int unsigned     places     [$];
@@ -489,7 +555,14 @@
       else foreach (layers[i].guest[m]) layers[i].guest[m] = 0;
       void'(layers[i].pack());
       env.load(layers[i]);
+      if (i == 0) begin
+        target_watching = 1;
+        fork
+          target_watch();
+        join_none
+      end
       sparse_job(layers[i], sk_reg::result_ok, ended);
+      target_watching = 0;
       if (!ended) return;
       env.read(sk_reg::job_cycles, job_cycles[i]);
       env.read(sk_reg::busy_cycles, busy_cycles[i]);
@@ -501,6 +574,7 @@
       least = (per_array[r] < least) ? per_array[r] : least;
     end
     ratio = real'(job_cycles[0]) / real'(dense_cycles);
+    target_parts[PART_LOAD] = int'(target_load_end - (target_ended - job_cycles[0]));
     $display("MEASURE sparse_target memory read latency %0d cycles, write latency %0d cycles",
              env.mem.read_latency, env.mem.write_latency);
     $display("MEASURE sparse_target 410 of 1024 blocks stored, %0d to %0d per array",
@@ -509,6 +583,11 @@
              job_cycles[0], busy_cycles[0], layers[0].busy_estimate());
     $display("MEASURE sparse_target dense job cycles %0d, ratio %0.3f (target 0.5 at most)",
              dense_cycles, ratio);
+    $display({"MEASURE sparse_target parts: k-group load %0d, first V fill %0d, block reads %0d, ",
+              "pass gaps %0d, wait for commit %0d, other waits %0d, last drain and write-out %0d"},
+             target_parts[PART_LOAD], target_parts[PART_FIRST_V], target_parts[PART_BLOCKS],
+             target_parts[PART_GAPS], target_parts[PART_COMMIT], target_parts[PART_OTHER],
+             target_parts[PART_TAIL]);
     $display("MEASURE sparse_target without guests: job cycles %0d, ratio %0.3f, model pass work %0d",
              job_cycles[1], real'(job_cycles[1]) / real'(dense_cycles),
              layers[1].busy_estimate());

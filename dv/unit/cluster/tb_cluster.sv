@@ -73,6 +73,7 @@ module tb_cluster;
   wire  [               SK_NARR-1:0] sacc_wr_en;
   wire  [    SK_NARR*SK_ACCB_AW-1:0] sacc_wr_addr;
   wire  [             SK_PASS_W-1:0] cl_rd_pass;
+  wire                               cl_busy;
 
   sk_cluster dut (
       .clk            (clk),
@@ -116,7 +117,10 @@ module tb_cluster;
       .sw_acc_half    (1'b0),
       .sw_pass        ({SK_PASS_W{1'b0}}),
       .sw_done        (sw_done),
+      .cl_stop        (1'b0),
+      .cl_busy        (cl_busy),
       .sd_len         ({(SK_NARR * SK_BLKCNT_W) {1'b0}}),
+      .bl_wr_en       ({SK_NARR{1'b0}}),
       .bl_rd_en       (bl_rd_en),
       .bl_rd_addr     (bl_rd_addr),
       .bl_rd_data     ({(SK_NARR * SK_BL_DW) {1'b0}}),

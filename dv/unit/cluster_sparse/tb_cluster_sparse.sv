@@ -72,6 +72,9 @@ module tb_cluster_sparse;
   wire  [              SK_SLOT_W-1:0] cl_err_slot;
   wire  [                       31:0] cl_err_syndrome;
   wire  [              SK_PASS_W-1:0] cl_err_pass;
+  logic                               cl_stop;
+  wire                                cl_busy;
+  logic [                SK_NARR-1:0] bl_wr_en;
 
   sk_cluster #(
       .SPARSE(1)
@@ -117,7 +120,10 @@ module tb_cluster_sparse;
       .sw_acc_half    (sw_acc_half),
       .sw_pass        (sw_pass),
       .sw_done        (sw_done),
+      .cl_stop        (cl_stop),
+      .cl_busy        (cl_busy),
       .sd_len         (sd_len),
+      .bl_wr_en       (bl_wr_en),
       .bl_rd_en       (bl_rd_en),
       .bl_rd_addr     (bl_rd_addr),
       .bl_rd_data     (bl_rd_data),
@@ -178,9 +184,55 @@ module tb_cluster_sparse;
         + position(array, e.guest);
   endfunction
 
-  function automatic void new_kgroup(int density_pct);
-    cb_total = $urandom_range(1, 24);
-    nkb = $urandom_range(1, SK_NKB_MAX);
+  function automatic void sort_list(int array);
+    entry_t pick[$] = list_q[array];
+    list_q[array].delete();
+    foreach (pick[k]) begin
+      int at = list_q[array].size();
+      while (at > 0 && order_key(array, list_q[array][at-1]) > order_key(array, pick[k])) at--;
+      list_q[array].insert(at, pick[k]);
+    end
+    sd_len[array*SK_BLKCNT_W+:SK_BLKCNT_W] = SK_BLKCNT_W'(list_q[array].size());
+  endfunction
+
+  // Moves every block of a list to the next cb and kb, keeping its length,
+  // so that entry 0 names another block and another slot
+  function automatic void shift_list(int array);
+    foreach (list_q[array][k]) begin
+      list_q[array][k].cb = (list_q[array][k].cb + 1) % cb_total;
+      list_q[array][k].kb = (list_q[array][k].kb + 1) % nkb;
+    end
+    sort_list(array);
+  endfunction
+
+  // Adds one block that the list does not hold yet
+  function automatic bit add_block(int array);
+    for (int kb = 0; kb < nkb; kb++) begin
+      for (int cb = 0; cb < cb_total; cb++) begin
+        for (int g = 0; g < 2; g++) begin
+          bit held = 1'b0;
+          foreach (list_q[array][k]) begin
+            if (list_q[array][k].kb == kb && list_q[array][k].cb == cb
+                && list_q[array][k].guest == g[0]) held = 1'b1;
+          end
+          if (!held && list_q[array].size() < LIST_MAX) begin
+            entry_t e;
+            e.guest = g[0];
+            e.kb = kb;
+            e.cb = cb;
+            list_q[array].push_back(e);
+            sort_list(array);
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void new_kgroup(int density_pct, int cbs = 0, int kbs = 0);
+    cb_total = (cbs > 0) ? cbs : $urandom_range(1, 24);
+    nkb = (kbs > 0) ? kbs : $urandom_range(1, SK_NKB_MAX);
     foreach (u_blk[p, kb, cb, i, j]) u_blk[p][kb][cb][i][j] = int'($urandom_range(0, 4095)) + U_MIN;
     for (int array = 0; array < SK_NARR; array++) begin
       entry_t pick[$];
@@ -355,16 +407,16 @@ module tb_cluster_sparse;
     int count;
   } ref_t;
 
-  ref_t ref_acc [SK_NARR][WORDS];
+  ref_t ref_acc [2][SK_NARR][WORDS];
 
-  function automatic void ref_clear();
-    foreach (ref_acc[a, w]) begin
-      ref_acc[a][w].count = 0;
-      foreach (ref_acc[a][w].lane[l]) ref_acc[a][w].lane[l] = 0;
+  function automatic void ref_clear(bit half);
+    foreach (ref_acc[half][a, w]) begin
+      ref_acc[half][a][w].count = 0;
+      foreach (ref_acc[half][a][w].lane[l]) ref_acc[half][a][w].lane[l] = 0;
     end
   endfunction
 
-  function automatic void ref_chunk(int chunk, int ntiles, bit v_half);
+  function automatic void ref_chunk(bit half, int chunk, int ntiles, bit v_half);
     for (int array = 0; array < SK_NARR; array++) begin
       foreach (list_q[array][k]) begin
         entry_t e = list_q[array][k];
@@ -383,9 +435,9 @@ module tb_cluster_sparse;
               end
               sum += longint'(v_val[v_half][p][e.cb%SK_CHUNK_CB][s][i]) * weight;
             end
-            ref_acc[array][w].lane[j] += sum;
+            ref_acc[half][array][w].lane[j] += sum;
           end
-          ref_acc[array][w].count++;
+          ref_acc[half][array][w].count++;
         end
       end
     end
@@ -396,7 +448,7 @@ module tb_cluster_sparse;
     int words = 0;
     for (int array = 0; array < SK_NARR; array++) begin
       for (int w = 0; w < WORDS; w++) begin
-        bit expect_write = ref_acc[array][w].count > 0;
+        bit expect_write = ref_acc[half][array][w].count > 0;
         if (acc_written[half][array][w] != expect_write) begin
           if (bad < 5) begin
             $display("  %s array %0d word %0d written %0d expected %0d", tag, array, w,
@@ -408,19 +460,19 @@ module tb_cluster_sparse;
         if (!expect_write) continue;
         words++;
         for (int l = 0; l < SK_NLANE; l++) begin
-          if (acc_mem[half][array][w][l*SK_ACC_W+:SK_ACC_W] != 32'(ref_acc[array][w].lane[l])) begin
+          if (acc_mem[half][array][w][l*SK_ACC_W+:SK_ACC_W] != 32'(ref_acc[half][array][w].lane[l])) begin
             if (bad < 5 || (l == 0 && verbose)) begin
               $display("  %s array %0d word %0d lane %0d got %h expected %h", tag, array, w, l,
                        acc_mem[half][array][w][l*SK_ACC_W+:SK_ACC_W],
-                       32'(ref_acc[array][w].lane[l]));
+                       32'(ref_acc[half][array][w].lane[l]));
             end
             bad++;
           end
         end
-        if (int'(acc_mem[half][array][w][CNT_LSB+:SK_CNT_W]) != ref_acc[array][w].count) begin
+        if (int'(acc_mem[half][array][w][CNT_LSB+:SK_CNT_W]) != ref_acc[half][array][w].count) begin
           if (bad < 5) begin
             $display("  %s array %0d word %0d count %0d expected %0d", tag, array, w,
-                     acc_mem[half][array][w][CNT_LSB+:SK_CNT_W], ref_acc[array][w].count);
+                     acc_mem[half][array][w][CNT_LSB+:SK_CNT_W], ref_acc[half][array][w].count);
           end
           bad++;
         end
@@ -432,46 +484,110 @@ module tb_cluster_sparse;
   // ===========================================================================
   // Read, pass and report monitors
   // ===========================================================================
-  // The pass of every bank and V read is noted at the request, and
-  // cl_rd_pass must name it when the data returns.
-  int cur_pass = 0;
-  int rd_pass_pipe[SK_SPAD_RD_LAT+1];
-  bit rd_any_pipe[SK_SPAD_RD_LAT+1];
+  // Every bank and V read is tagged with its command from per-array queues
+  // filled when the command is taken, in list order. Where the returns of
+  // two commands meet, cl_rd_pass must name the older; it may also name the
+  // command of a bank read still at the array input, which is older still.
+  int cycle = 0;
+  int cmd_pass  [int];
+  int cmd_first [int];
+  int cmd_last  [int];
+  int cmd_take  [int];
+  int cmd_done  [int];
+  int bank_tag  [SK_NARR][$];
+  int v_tag     [SK_NARR][$];
+  int bank_pipe [1:7];
+  int v_pipe    [1:SK_SPAD_RD_LAT];
   int rd_pass_bad = 0;
   int rd_pass_seen = 0;
+  int rd_tag_bad = 0;
   int err_count = 0;
   int err_src_last = -1;
   int err_kind_last = -1;
   int err_pass_last = -1;
+  int err_syn_last = 0;
   int pass_done_count = 0;
   int pass_done_cycle = 0;
+  int done_count = 0;
   int sw_done_cycle = 0;
+  int cmd_count = 0;
+
+  function automatic void tag_command(int n, int chunk, int ntiles);
+    for (int array = 0; array < SK_NARR; array++) begin
+      int blocks = blocks_in(array, chunk);
+      repeat (4 * blocks) bank_tag[array].push_back(n);
+      repeat (ntiles * blocks) v_tag[array].push_back(n);
+    end
+  endfunction
+
+  function automatic void tags_clear();
+    foreach (bank_tag[a]) bank_tag[a].delete();
+    foreach (v_tag[a]) v_tag[a].delete();
+    foreach (bank_pipe[k]) bank_pipe[k] = -1;
+    foreach (v_pipe[k]) v_pipe[k] = -1;
+  endfunction
 
   always @(posedge clk) begin
+    int bank_now;
+    int v_now;
+    int oldest;
     if (rst) begin
-      foreach (rd_any_pipe[k]) rd_any_pipe[k] <= 1'b0;
+      tags_clear();
     end else begin
-      rd_any_pipe[1] <= (|wb_rd_en) | (|svb_rd_en);
-      rd_pass_pipe[1] <= cur_pass;
-      for (int k = 2; k <= SK_SPAD_RD_LAT; k++) begin
-        rd_any_pipe[k] <= rd_any_pipe[k-1];
-        rd_pass_pipe[k] <= rd_pass_pipe[k-1];
+      bank_now = -1;
+      v_now = -1;
+      for (int array = 0; array < SK_NARR; array++) begin
+        if (wb_rd_en[array]) begin
+          int n = -1;
+          if (bank_tag[array].size() == 0) rd_tag_bad++;
+          else n = bank_tag[array].pop_front();
+          if (n >= 0) begin
+            if (!cmd_first.exists(n) || cycle < cmd_first[n]) cmd_first[n] = cycle;
+            if (!cmd_last.exists(n) || cycle > cmd_last[n]) cmd_last[n] = cycle;
+            if (bank_now < 0 || n < bank_now) bank_now = n;
+          end
+        end
+        if (svb_rd_en[array]) begin
+          int n = -1;
+          if (v_tag[array].size() == 0) rd_tag_bad++;
+          else n = v_tag[array].pop_front();
+          if (n >= 0 && (v_now < 0 || n < v_now)) v_now = n;
+        end
       end
-      if (rd_any_pipe[SK_SPAD_RD_LAT]) begin
+      oldest = -1;
+      if (bank_pipe[SK_SPAD_RD_LAT] >= 0) oldest = bank_pipe[SK_SPAD_RD_LAT];
+      if (v_pipe[SK_SPAD_RD_LAT] >= 0 && (oldest < 0 || v_pipe[SK_SPAD_RD_LAT] < oldest)) begin
+        oldest = v_pipe[SK_SPAD_RD_LAT];
+      end
+      if (oldest >= 0) begin
         rd_pass_seen++;
-        if (int'(cl_rd_pass) != rd_pass_pipe[SK_SPAD_RD_LAT]) rd_pass_bad++;
+        if (int'(cl_rd_pass) != cmd_pass[oldest]
+            && !(bank_pipe[7] >= 0 && bank_pipe[7] <= oldest
+                 && int'(cl_rd_pass) == cmd_pass[bank_pipe[7]])) begin
+          rd_pass_bad++;
+        end
       end
+      for (int k = 7; k > 1; k--) bank_pipe[k] = bank_pipe[k-1];
+      bank_pipe[1] = bank_now;
+      for (int k = SK_SPAD_RD_LAT; k > 1; k--) v_pipe[k] = v_pipe[k-1];
+      v_pipe[1] = v_now;
+
       if (cl_err_valid) begin
         err_count++;
         err_src_last  <= int'(cl_err_src);
         err_kind_last <= int'(cl_err_kind);
         err_pass_last <= int'(cl_err_pass);
+        err_syn_last  <= int'(cl_err_syndrome);
       end
       if (cl_pass_done) begin
         pass_done_count++;
         pass_done_cycle <= cycle;
       end
-      if (sw_done) sw_done_cycle <= cycle;
+      if (sw_done) begin
+        cmd_done[done_count] = cycle;
+        done_count++;
+        sw_done_cycle <= cycle;
+      end
     end
   end
 
@@ -479,7 +595,6 @@ module tb_cluster_sparse;
   int first_rd  [SK_NARR];
   int last_rd   [SK_NARR];
   int rd_cycles [SK_NARR];
-  int cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -501,6 +616,7 @@ module tb_cluster_sparse;
 
   int pass_count = 0;
   int chunk_count = 0;
+  bit lists_fresh = 1'b1;
   int total_cycles = 0;
   int total_blocks = 0;
 
@@ -540,9 +656,11 @@ module tb_cluster_sparse;
     @(posedge clk);
     while (!sw_ready) @(posedge clk);
     take_cycle = cycle;
-    cur_pass   = pass_id;
     sw_valid <= 1'b0;
-    ref_chunk(chunk, ntiles, v_half);
+    cmd_pass[cmd_count] = pass_id;
+    tag_command(cmd_count, chunk, ntiles);
+    cmd_count++;
+    ref_chunk(acc_half, chunk, ntiles, v_half);
     chunk_count++;
 
     while (!sw_done) @(posedge clk);
@@ -559,9 +677,10 @@ module tb_cluster_sparse;
     result(ok, $sformatf("pass %0d chunk %0d: blocks back to back", pass_id, chunk));
 
     // barrier: sw_done 2 cycles after the latest read, or 1 cycle after
-    // the start when no array has a block
+    // the start when no array has a block. A pass start reads its list
+    // again from entry 0 only where the read-ahead was dropped.
     if (max_blocks > 0) begin
-      start_lat = first ? 6 : 2;
+      start_lat = (first && lists_fresh) ? 6 : 2;
       result(done_cycle == latest_rd + 2,
              $sformatf("pass %0d chunk %0d: sw_done at %0d, last read %0d", pass_id, chunk,
                        done_cycle, latest_rd));
@@ -573,6 +692,7 @@ module tb_cluster_sparse;
       end
     end
     total_cycles += done_cycle - take_cycle;
+    if (first) lists_fresh = 1'b0;
   endtask
 
   // One pass: every chunk of the k-group, then the check of its half
@@ -586,7 +706,7 @@ module tb_cluster_sparse;
     int inject_array = inject_choice[$urandom_range(0, 3)];
     bit ok;
 
-    ref_clear();
+    ref_clear(acc_half);
     foreach (acc_written[, a, w]) acc_written[acc_half][a][w] = 1'b0;
     pass_count++;
 
@@ -634,6 +754,362 @@ module tb_cluster_sparse;
   endtask
 
   // ===========================================================================
+  // List writes and stop
+  // ===========================================================================
+  // A list write strobes the arrays whose lists the decoder writes, as the
+  // decoder does at a k-group load or a list repair.
+  task automatic write_lists(logic [SK_NARR-1:0] mask);
+    @(posedge clk);
+    bl_wr_en <= mask;
+    @(posedge clk);
+    bl_wr_en <= '0;
+    wait_cycles(2);
+    lists_fresh = 1'b1;
+  endtask
+
+  function automatic logic [SK_NARR-1:0] filled_lists();
+    logic [SK_NARR-1:0] mask = '0;
+    for (int array = 0; array < SK_NARR; array++) mask[array] = list_q[array].size() > 0;
+    return mask;
+  endfunction
+
+  task automatic load_kgroup(int density_pct, int cbs = 0, int kbs = 0);
+    new_kgroup(density_pct, cbs, kbs);
+    write_lists(filled_lists());
+  endtask
+
+  task automatic pulse_stop();
+    @(posedge clk);
+    cl_stop <= 1'b1;
+    @(posedge clk);
+    cl_stop <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Stream driver
+  // ===========================================================================
+  // Each command is offered as soon as the cluster can take it, so it waits
+  // behind the running one. A V half is rewritten only 10 cycles after the
+  // done of the last command that read it, and a pass is issued only after
+  // the pass two back, on the same accumulator half, has ended and been
+  // checked, as the sequencer orders them.
+  int half_user[2] = '{-1, -1};
+  int release_cycle = -1;
+
+  task automatic stream_command(int chunk, bit first, bit last, int ntiles, bit acc_half,
+                                int pass_id, bit v_half, bit keep_v, bit at_release);
+    int prior = half_user[v_half];
+    if (prior >= 0) begin
+      while (done_count <= prior) @(posedge clk);
+      while (cycle < cmd_done[prior] + 10) @(posedge clk);
+    end
+    if (!keep_v) begin
+      foreach (v_val[, p, cbl, s, i]) v_val[v_half][p][cbl][s][i] = int'($urandom_range(0, 2047)) + V_MIN;
+    end
+    ref_chunk(acc_half, chunk, ntiles, v_half);
+    if (at_release) begin
+      rst <= 1'b0;
+      release_cycle = cycle;
+    end
+    sw_valid    <= 1'b1;
+    sw_first    <= first;
+    sw_last     <= last;
+    sw_chunk    <= SK_CHUNK_W'(chunk);
+    sw_ntiles   <= 3'(ntiles);
+    sw_v_half   <= v_half;
+    sw_acc_half <= acc_half;
+    sw_pass     <= SK_PASS_W'(pass_id);
+    @(posedge clk);
+    while (!sw_ready) @(posedge clk);
+    sw_valid <= 1'b0;
+    cmd_take[cmd_count] = cycle;
+    cmd_pass[cmd_count] = pass_id;
+    tag_command(cmd_count, chunk, ntiles);
+    half_user[v_half] = cmd_count;
+    cmd_count++;
+  endtask
+
+  // Runs passes back to back and checks each accumulator half. Passes named
+  // in skip are not checked, and keep_v reruns them on the V halves they
+  // had. Where a command was taken before the last bank read of the one
+  // ahead of it, its first read must follow that read directly.
+  typedef struct {
+    int seq;
+    int ntiles;
+    bit keep_v;
+    bit skip;
+  } stream_pass_t;
+
+  task automatic run_stream(stream_pass_t passes[$], string tag, bit check_gap,
+                            bit at_release = 1'b0);
+    int nchunks = (cb_total + SK_CHUNK_CB - 1) / SK_CHUNK_CB;
+    int done_base = pass_done_count;
+    int cmd_base = cmd_count;
+    int gaps = 0;
+    int joined = 0;
+    int overlaps = 0;
+
+    foreach (passes[k]) begin
+      bit acc_half = passes[k].seq[0];
+      int pass_id = passes[k].seq % (1 << SK_PASS_W);
+
+      if (k >= 2) begin
+        while (pass_done_count < done_base + k - 1) @(posedge clk);
+        wait_cycles(3);
+        if (!passes[k-2].skip) begin
+          check_half(passes[k-2].seq[0], $sformatf("%s: pass %0d", tag, passes[k-2].seq));
+        end
+      end
+      ref_clear(acc_half);
+      foreach (acc_written[, a, w]) acc_written[acc_half][a][w] = 1'b0;
+
+      for (int chunk = 0; chunk < nchunks; chunk++) begin
+        bit v_half = (nchunks == 1) ? acc_half : cmd_count[0];
+        stream_command(chunk, chunk == 0, chunk == nchunks - 1, passes[k].ntiles, acc_half,
+                       pass_id, v_half, passes[k].keep_v, at_release && k == 0 && chunk == 0);
+      end
+      if (passes[k].seq >= pass_count) pass_count = passes[k].seq + 1;
+    end
+
+    while (pass_done_count < done_base + passes.size()) @(posedge clk);
+    while (done_count < cmd_count) @(posedge clk);
+    wait_cycles(3);
+    for (int k = (passes.size() > 2) ? passes.size() - 2 : 0; k < passes.size(); k++) begin
+      if (!passes[k].skip) begin
+        check_half(passes[k].seq[0], $sformatf("%s: pass %0d", tag, passes[k].seq));
+      end
+    end
+
+    // barrier between commands
+    for (int n = cmd_base; n + 1 < cmd_count; n++) begin
+      if (!cmd_last.exists(n) || !cmd_first.exists(n + 1)) continue;
+      if (cmd_first[n+1] <= cmd_last[n]) overlaps++;
+      if (check_gap && cmd_take[n+1] < cmd_last[n]) begin
+        joined++;
+        if (cmd_first[n+1] != cmd_last[n] + 1) begin
+          gaps++;
+          $display("  %s: command %0d first read %0d, command %0d last read %0d", tag, n + 1,
+                   cmd_first[n+1], n, cmd_last[n]);
+        end
+      end
+    end
+    result(overlaps == 0, $sformatf("%s: no command reads before the one ahead has ended", tag));
+    if (check_gap) begin
+      result(joined > 0 && gaps == 0, $sformatf(
+             "%s: %0d of %0d waiting commands started in the cycle after the last read",
+             tag, joined - gaps, joined));
+    end
+  endtask
+
+  function automatic stream_pass_t plain_pass(int ntiles = SLOTS);
+    stream_pass_t sp;
+    sp.seq = pass_count;
+    sp.ntiles = ntiles;
+    sp.keep_v = 1'b0;
+    sp.skip = 1'b0;
+    pass_count++;
+    return sp;
+  endfunction
+
+  // ===========================================================================
+  // Passes back to back
+  // ===========================================================================
+  task automatic back_to_back();
+    stream_pass_t passes[$];
+    for (int group = 0; group < 3; group++) begin
+      load_kgroup(int'($urandom_range(20, 60)), (group == 0) ? 8 : 0);
+      passes.delete();
+      for (int k = 0; k < 6; k++) passes.push_back(plain_pass($urandom_range(1, SLOTS)));
+      run_stream(passes, $sformatf("back to back, group %0d (%0d cbs)", group, cb_total), 1'b1);
+    end
+  endtask
+
+  // ===========================================================================
+  // Read-ahead invalidation
+  // ===========================================================================
+  // Each case leaves a read-ahead of the old lists in the walkers and then
+  // moves entry 0 of some lists. A k-group load and a list repair write the
+  // moved lists; a stop moves them without a write, so that only the stop
+  // can have dropped the read-ahead.
+  task automatic read_ahead_cases();
+    stream_pass_t passes[$];
+    logic [SK_NARR-1:0] mask;
+    int array;
+
+    // k-group change, same lengths, other first blocks
+    load_kgroup(50, 8, 4);
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "before a k-group load", 1'b1);
+    for (int a = 0; a < SK_NARR; a++) shift_list(a);
+    write_lists(filled_lists());
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "after a k-group load", 1'b0);
+
+    // list repair of one array
+    array = $urandom_range(0, SK_NARR - 1);
+    while (list_q[array].size() == 0) array = (array + 1) % SK_NARR;
+    shift_list(array);
+    mask = '0;
+    mask[array] = 1'b1;
+    write_lists(mask);
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, $sformatf("after a repair of list %0d", array), 1'b0);
+
+    // stop while idle
+    pulse_stop();
+    for (int a = 0; a < SK_NARR; a++) shift_list(a);
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "after a stop", 1'b0);
+
+    // stop while a pass reads its blocks; that pass completes
+    fork
+      begin
+        int n = cmd_count;
+        while (!cmd_first.exists(n)) @(posedge clk);
+        wait_cycles(3);
+        pulse_stop();
+      end
+    join_none
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "stop in a pass", 1'b0);
+    for (int a = 0; a < SK_NARR; a++) shift_list(a);
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "after a stop in a pass", 1'b0);
+  endtask
+
+  // ===========================================================================
+  // Reset in mid-traffic
+  // ===========================================================================
+  // Two commands are taken, and reset arrives while the first reads its
+  // blocks. The lists are moved during reset without a write, and a command
+  // is presented in the first cycle after reset.
+  task automatic reset_mid_traffic();
+    stream_pass_t passes[$];
+    int n;
+    int ready_in_reset = 0;
+
+    load_kgroup(50, 8, 4);
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "before reset", 1'b0);
+    n = cmd_count;
+    passes = '{plain_pass(), plain_pass()};
+    foreach (passes[k]) begin
+      bit half = passes[k].seq[0];
+      ref_clear(half);
+      stream_command(0, 1'b1, 1'b1, SLOTS, half, passes[k].seq % (1 << SK_PASS_W), half, 1'b0,
+                     1'b0);
+    end
+    while (!cmd_first.exists(n)) @(posedge clk);
+    wait_cycles(4);
+    rst <= 1'b1;
+    @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      @(posedge clk);
+      if (sw_ready) ready_in_reset++;
+    end
+    result(ready_in_reset == 0, "sw_ready stays low in reset");
+
+    // commands and passes cut by reset end here
+    for (int k = done_count; k < cmd_count; k++) cmd_done[k] = cycle;
+    done_count = cmd_count;
+    pass_done_count = pass_count;
+    half_user = '{-1, -1};
+    for (int a = 0; a < SK_NARR; a++) shift_list(a);
+
+    passes = '{plain_pass(), plain_pass()};
+    run_stream(passes, "after reset", 1'b1, 1'b1);
+    result(cmd_take[n+2] == release_cycle + 1 && cmd_first[n+2] == cmd_take[n+2] + 6,
+           $sformatf({"command taken in the first cycle after reset and read from entry 0 ",
+                      "(released %0d, taken %0d, first read %0d)"},
+                     release_cycle, cmd_take[n+2], cmd_first[n+2]));
+  endtask
+
+  // ===========================================================================
+  // Lane failure at the pass barrier
+  // ===========================================================================
+  // The slowest array fails in its last block while every other array has
+  // ended and the next pass waits. The report names the failing pass, the
+  // next pass starts in the cycle after that block, and a rerun of both
+  // passes on their held V halves gives exact halves.
+  event flip_ev;
+  int   flip_array;
+  int   flip_bit;
+
+  for (genvar a = 0; a < SK_NARR; a++) begin : g_flip
+    always @(flip_ev) begin
+      if (flip_array == a) begin
+        dut.g_array[a].u_array.g_row[3].g_col[2].u_pe.w_active_reg[flip_bit] =
+            ~dut.g_array[a].u_array.g_row[3].g_col[2].u_pe.w_active_reg[flip_bit];
+      end
+    end
+  end
+
+  task automatic barrier_fault();
+    stream_pass_t passes[$];
+    int most = 0;
+    int slowest = 0;
+    int ties = 0;
+    int n;
+    int err_before;
+    int fail_id;
+    int swaps = 0;
+
+    load_kgroup(40, 8, 4);
+    for (int a = 0; a < SK_NARR; a++) begin
+      if (list_q[a].size() > most) begin
+        most = list_q[a].size();
+        slowest = a;
+      end
+    end
+    void'(add_block(slowest));
+    most = list_q[slowest].size();
+    for (int a = 0; a < SK_NARR; a++) if (a != slowest && list_q[a].size() == most) ties++;
+    write_lists(filled_lists());
+
+    // a clean pass leaves the read-ahead in place
+    passes = '{plain_pass()};
+    run_stream(passes, "before the barrier fault", 1'b0);
+
+    n = cmd_count;
+    err_before = err_count;
+    passes = '{plain_pass(), plain_pass()};
+    passes[0].skip = 1'b1;
+    passes[1].skip = 1'b1;
+    fail_id = passes[0].seq % (1 << SK_PASS_W);
+    flip_array = slowest;
+    flip_bit = $urandom_range(0, SK_U_W - 1);
+    fork
+      begin
+        while (!cmd_first.exists(n)) @(posedge clk);
+        while (swaps < most) begin
+          @(posedge clk);
+          if (dut.arr_in_valid[slowest] && dut.arr_in_swap[slowest]) swaps++;
+        end
+        wait_cycles(5);
+        #0.5;
+        ->flip_ev;
+      end
+    join_none
+    run_stream(passes, "barrier fault", 1'b1);
+    result(ties == 0 && err_count > err_before && err_src_last == slowest
+           && err_kind_last == int'(SK_KIND_LANE) && err_pass_last == fail_id,
+           $sformatf("lane failure of array %0d in pass %0d reported (src %0d kind %0d pass %0d)",
+                     slowest, fail_id, err_src_last, err_kind_last, err_pass_last));
+    result(cmd_first[n+1] == cmd_last[n] + 1 && cmd_take[n+1] < cmd_last[n], $sformatf(
+           "the next pass started in the cycle after the failing block (last %0d, next %0d)",
+           cmd_last[n], cmd_first[n+1]));
+
+    // rerun of both passes from the failing one
+    passes[0].keep_v = 1'b1;
+    passes[1].keep_v = 1'b1;
+    passes[0].skip = 1'b0;
+    passes[1].skip = 1'b0;
+    err_before = err_count;
+    run_stream(passes, "rerun after the barrier fault", 1'b1);
+    result(err_count == err_before, "rerun: no fault report");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   int seed;
@@ -651,6 +1127,8 @@ module tb_cluster_sparse;
     sw_acc_half = 1'b0;
     sw_pass = '0;
     sd_len = '0;
+    cl_stop = 1'b0;
+    bl_wr_en = '0;
     foreach (acc_mem[h, a, w]) acc_mem[h][a][w] = '0;
     foreach (acc_written[h, a, w]) acc_written[h][a][w] = 1'b0;
     wait_cycles(5);
@@ -660,7 +1138,7 @@ module tb_cluster_sparse;
     // k-groups of several densities, back-to-back passes on alternating halves
     for (int group = 0; group < 6; group++) begin
       int density = (group == 0) ? 100 : (group == 1) ? 2 : int'($urandom_range(10, 60));
-      new_kgroup(density);
+      load_kgroup(density);
       flip_pct = (group >= 3) ? 10 : 0;
       for (int k = 0; k < 4; k++) begin
         run_pass($urandom_range(1, SLOTS), (k % 2) ? 3 : 0, 1'b0);
@@ -668,13 +1146,23 @@ module tb_cluster_sparse;
     end
 
     // a PE flip gives a lane report from its own array
-    new_kgroup(60);
+    load_kgroup(60);
     flip_pct = 0;
     run_pass(SLOTS, 0, 1'b1);
     run_pass(SLOTS, 0, 1'b0);
 
-    result(rd_pass_bad == 0, $sformatf("cl_rd_pass matched %0d of %0d returns",
-                                       rd_pass_seen - rd_pass_bad, rd_pass_seen));
+    // commands behind running ones, list writes, stop, reset
+    back_to_back();
+    read_ahead_cases();
+    reset_mid_traffic();
+    barrier_fault();
+    flip_pct = 10;
+    back_to_back();
+    flip_pct = 0;
+
+    result(rd_pass_bad == 0 && rd_tag_bad == 0, $sformatf(
+           "cl_rd_pass matched %0d of %0d returns, %0d reads outside a command",
+           rd_pass_seen - rd_pass_bad, rd_pass_seen, rd_tag_bad));
     result(flips_made > 0, $sformatf("codeword flips corrected in the walk: %0d", flips_made));
     $display("blocks %0d in %0d chunk cycles", total_blocks, total_cycles);
     $display("%0d passed, %0d failed", passed, failed);
