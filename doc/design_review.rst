@@ -208,6 +208,38 @@ The findings are listed below.
        failures of one pass and one failure in each of three passes.
        ``make formal`` proves that a third failure stops the job (task
        third); its retry-bound task is undecided (known issue).
+   * - DR-17
+     - Target layer with arrays of 25 and 26 blocks. A walker that starts the
+       next pass when its own list ends puts two passes in the cluster for 4
+       cycles, so one array uses the other pass's V and accumulator half, and
+       a lane failure in the slower array must also pull back the array that
+       started early.
+     - High
+     - Every walker starts the next pass in the cycle after the last array's
+       last block, from list heads read ahead during the pass. The next
+       command waits in the cluster, and a failure of a pass reruns from the
+       commit point, so the pass started behind it is rerun as well.
+     - ``dv/unit/cluster_sparse``: passes back to back start in the cycle after
+       the last bank read; a lane failure in the last block of the slowest
+       array with the next pass waiting is reported for its own pass, and
+       both passes rerun exactly. ``sparse_target`` prints the job's cycles
+       by part. Neither has run on this design yet (known issues
+       sparse_pass_gap and sparse_cluster_reset).
+   * - DR-18
+     - 56x56x64 to 128 (two k-groups). A head read ahead in k-group 0's last
+       pass is used by k-group 1's first pass after the lists are rewritten,
+       so a different first cb gives silently wrong output and a different
+       slot fails the update count on every attempt. The same holds after a
+       list repair, a stop or reset, and for list pieces written per chunk.
+     - High
+     - A read-ahead is valid only until its list is written. Reset, stop,
+       every list write of the array and a change of its list length clear
+       it, and the pass then reads entry 0 after its command.
+     - ``dv/unit/cluster_sparse``: k-group load with the same lengths and
+       other first blocks and slots, repair of one list, stop while idle and
+       in a pass, reset in mid-traffic, each followed by exact passes. List
+       pieces per chunk are not built in the sparse build, so no test covers
+       them. The cases have not run yet (known issue sparse_cluster_reset).
 
 2 Smaller corrections
 =====================

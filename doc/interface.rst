@@ -696,6 +696,12 @@ T the number of 4x4 output tiles, ceil(H / 4) x ceil(W / 4). Each array
 computes one pixel of a tile, so a 56 x 56 x 64 to 64 layer has 196 tiles and
 12,544 busy cycles.
 
+In the sparse build the arrays take their blocks at their own pace, and a
+cycle counts as busy when at least one array takes a valid (tile, weight
+block) pair. A pass of T tiles counts T cycles per block of its array with
+the most blocks, so the 56 x 56 x 64 to 64 layer with every array at 25 or
+26 blocks per pass counts 196 x 26 x 4 = 20,384 busy cycles.
+
 8 Limits of this version
 ========================
 

@@ -150,7 +150,17 @@ dv/unit/cluster_sparse                 Sparse build: random lists per array (kb,
                                        and ``sw_done`` cycles, ``cl_rd_pass`` on
                                        every return, single-bit flips in bank
                                        codewords corrected, a partial sum flip
-                                       reported by its own array
+                                       reported by its own array; commands taken
+                                       while another runs start in the cycle after
+                                       its last bank read (DR-17); the read-ahead
+                                       dropped by a k-group load with the same
+                                       lengths, a list repair, a stop while idle
+                                       and in a pass, and reset (DR-18); reset in
+                                       mid-traffic with sw_ready low and a command
+                                       in the first cycle after it; a lane failure
+                                       in the last block of the slowest array with
+                                       the next pass waiting, then both passes
+                                       rerun exactly
 dv/unit/out                            3x3 and 1x1 drains against the interface
                                        specification's post-processing written again
                                        in the testbench: every staging word written
@@ -972,7 +982,10 @@ sparse_target                          The 56x56x64 to 64 layer, pad 1, with 410
                                        1,024 blocks stored at random places and no
                                        quota per position, memory latency 40 cycles:
                                        exact output, job cycles at most 0.5 of the
-                                       dense build's (DR-1), and the same blocks with
+                                       dense build's (DR-1), the job's cycles by part
+                                       (k-group load, first V fill, block reads, pass
+                                       gaps, wait for commit, other waits, last drain
+                                       and write-out), and the same blocks with
                                        every GUEST bit clear for information
 sparse_retry                           A double error in a block list word, in a
                                        weight bank word and in a guest V word, and a

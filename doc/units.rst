@@ -575,11 +575,13 @@ load has ended and every pass of the previous k-group has committed, and the
 k-group is ready when both its fill and its load are done. There is no weight
 streaming in the sparse build.
 
-One chunk command (``sw_*``) is raised per pass and chunk. It waits for the
-``sw_done`` of the previous command, for its k-group to be ready, for its V
-half (``vf_near``) and for its pass to be less than two passes past the commit
-point. While a chunk command waits or is open, ``busy_pulse`` is high, so
-BUSY_CYCLES counts the walkers' gaps as busy.
+One chunk command (``sw_*``) is raised per pass and chunk. It waits until at
+most one command is open, for its k-group to be ready, for its V half
+(``vf_near``) and for its pass to be less than two passes past the commit
+point. Up to two commands are open, the one the arrays run and the one that
+waits in the cluster, and the done bound of section 3.4 runs on the older. A
+command raised but not yet taken is withdrawn when the sequencer leaves the
+run state, because a rewind or the job end follows.
 
 A load that ends with ``sd_err`` stops the job with status 0x07 (BAD_WEIGHTS)
 and no suspect, log entry or ERR_ADDR change. V, weight bank and block list
@@ -1162,17 +1164,31 @@ beats of abandoned runs have been dropped, ``sd_rd_ready`` is low.
 
 In the sparse build the shared issue of section 4.10 is idle, and each array
 walks its own block list. The sequencer sends one chunk command per pass and
-chunk (``sw_*``). The cluster takes a command when ``sw_ready`` is high and
-answers it with one ``sw_done`` pulse once every array has read the bank words
-of its last block of the chunk. Only one command is held at a time.
+chunk (``sw_*``). The cluster holds two commands, the one its arrays run and
+one waiting behind it, and ``sw_ready`` is high while the waiting place is
+empty. Every array starts the waiting command in the same cycle, the cycle
+after the last bank read of the running command in any array, so the
+cluster never holds two commands in one pipeline stage and a pass never
+waits for the slowest array of another. Each command is answered with one
+``sw_done`` pulse once every array has read the bank words of its last block
+of the chunk, in the order taken.
 
-Each array keeps a queue of 4 list entries read ahead of its walk. A command
-with ``sw_first`` drops the queue, the reads in flight and the
-first-write flags, and the walk starts again at entry 0. An entry belongs to
-the chunk when its cb shifted right by 3 equals ``sw_chunk``. The array
-takes its entries of the chunk in list order, with no cycle between blocks,
-and is done at the first entry of a later chunk or at ``sd_len``. An array
-with no entry in the chunk is done at once.
+Each array keeps a queue of 4 list entries read ahead of its walk. An entry
+belongs to the chunk when its cb shifted right by 3 equals ``sw_chunk``. The
+array takes its entries of the chunk in list order, with no cycle between
+blocks, and is done at the first entry of a later chunk, at the first entry
+of the next pass, or at ``sd_len``. An array with no entry in the chunk is
+done at once. Once the array has fetched its whole list, it reads entries 0
+to 3 again for the next pass (the read-ahead), so a command with
+``sw_first`` starts from the queue with no list read.
+
+The read-ahead is valid only while the list is unchanged. Reset, ``cl_stop``
+(the DMA stop, high through a job stop) and every list write of the array
+(``bl_wr_en``) clear it, and so does a change of the array's ``sd_len``. A
+command with ``sw_first`` and no valid read-ahead drops the queue, the reads
+in flight and the first-write flags, and the walk starts again at entry 0,
+as at the first pass of a k-group. A stop does not end a command that the
+cluster holds; its walk completes and is answered.
 
 A block at list index n reads bank words 4 n + q for q = 0 to 3 in 4
 consecutive cycles. Row q is decoded as it returns, and its checksum weight
@@ -1212,22 +1228,26 @@ which the command is taken.
 Event                                           Cycle
 ==============================================  =============================
 First bank read, command without ``sw_first``   2
+or with a valid read-ahead, cluster idle
 First bank read, command with ``sw_first``      6
+and no valid read-ahead, cluster idle
+First bank read, command taken while another    1 cycle after the last bank
+runs                                            read of the running command
+                                                (5 without a valid read-ahead)
 ``sw_done``                                     2 cycles after the last bank
                                                 read of the chunk, or cycle 2
                                                 when no array has a block
-``sw_ready`` low                                From the take to ``sw_done``,
-                                                and for 3 cycles after any
-                                                bank read
+``sw_ready`` low                                While a command waits
 ``cl_pass_done``                                25 cycles after ``sw_done`` of
                                                 the chunk with ``sw_last``
 ==============================================  =============================
 
-The 3 cycles after a bank read keep the list reads of a new pass from
-returning in the same cycle as V data of the pass before. ``cl_rd_pass``
-then names exactly one pass in every cycle, the pass of the list, bank and V
-reads whose data the scratchpad returns. ``cl_acc_pass`` names the pass of
-the accumulator reads returning, as in the dense build.
+Where the V data of one pass returns in the same cycle as the list or bank
+data of the next, ``cl_rd_pass`` names the older pass. A failure charged to
+it reruns from the commit point, which the newer pass is behind, so the
+newer pass is rerun too. Otherwise ``cl_rd_pass`` names the pass of the
+list, bank and V reads whose data the scratchpad returns. ``cl_acc_pass``
+names the pass of the accumulator reads returning, as in the dense build.
 
 The accumulate tag parity covers the first flag, the accumulator address
 with its guest bit, the half, the pass and the pass end, and is checked at
@@ -1237,3 +1257,16 @@ address where they are presented. Such a failure is reported with source
 ``SK_SRC_ACC_TAG``, kind address, and syndrome bit 3 (bank address) or bit 4
 (V address). Lane and V parity reports name the array and the slot of the
 failing item.
+
+The slot of a block carries a parity bit through the walker's stage
+registers, and each row index leaves the walker with it. The array carries
+the parity beside the index along its column load delay and checks it at
+every column where the index selects the PE row to load, on both ports. The
+dense build forms the same parity where the weight transform's corrected row
+index enters the cluster. A failure is reported as a lane failure of the
+array, with slot 0 and syndrome 0, and charged to the pass whose slots enter
+the array in that cycle, so the pass is rerun.
+
+BUSY_CYCLES in the sparse build counts the cycles in which at least one
+array takes a valid (tile, block) pair (``cl_busy``). A pass of 4 tiles
+therefore counts 4 cycles per block of its array with the most blocks.
