@@ -879,41 +879,46 @@ written as concurrent SVA beside its proof form in
 ``rtl/chk/sk_seq_order_chk.sv``, which is bound to ``sk_seq`` in every
 Verilator build.
 
-The tasks are listed below. The result column gives the last run of each
-task and says where a task was not run on the present RTL.
+The tasks are listed below. Each result was taken on the present RTL with
+``make formal-<task>`` on a shared, heavily loaded machine, except where the
+column says otherwise. The whole ``make formal`` was not run, so its time is
+not known.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
 ===========  ============================================  ==========================
-order        A write-out only of a committed pass; at      abc bmc3, depth 40: passed
-             most two committed passes wait; no commit     before the fixes below,
-             of a drain with an output-unit report or      not run since
+order        A write-out only of a committed pass; at      abc bmc3, depth 40: passes
+             most two committed passes wait; no commit     (25 s)
+             of a drain with an output-unit report or
              after a stop
 fields       Write-outs in commit order, each with the     abc bmc3, depth 48: passes
              fields of its own drain                       after the fixes below (4
                                                            min 1 s); it failed at
                                                            depth 44 before them
-rerun        Every V fill and drain is of a pass between   abc bmc3, depth 40: passed
-             the commit point and the walk, so no          before the fixes, not run
-             committed or written pass runs again          since
+rerun        Every V fill and drain is of a pass between   abc bmc3, depth 40: no
+             the commit point and the walk, so no          failure to depth 34 in 7
+             committed or written pass runs again          min, then stopped, so not
+                                                           decided (known issue)
 once         No (tile, kb) pushed by the walk or sent to   abc bmc3, depth 48, walk
              write-out twice in a job; region offsets      kept: reached depth 28
-             never overlap the region origin               only (known issue)
+             never overlap the region origin               before the fixes, not run
+                                                           since (known issue)
 retry        The failure count at the commit point stays   abc bmc3, depth 32, short
-             within two while the job runs                 quiet time: passed before
-                                                           the fixes (known issue)
+             within two while the job runs                 quiet time: passes (33 s),
+                                                           no second rerun reached
+                                                           (known issue)
 reach_third  Cover: a third failure of one pass after two  smtbmc yices, depth 32,
              reruns                                        short quiet time: reached
-                                                           at step 16 before the fixes
+                                                           at step 16 (40 s)
 third        A failure charged to a pass that already has  k-induction, depth 8:
-             two stops the job in the next cycle           proved before the fixes
+             two stops the job in the next cycle           proved (7 s)
 stop         A stop reaches the idle state within 96       abc pdr: timed out after
              cycles in which no neighbour owes an answer   25 minutes (known issue)
              or reports a fault
 pipeline     order, fields, rerun and the retry bound for  k-induction, depth 4: base
              every pass between the commit point and the   case passes, induction
-             walk, with the harness's strengthening        step fails (known issue)
-             invariants
+             walk, with the harness's strengthening        step fails (54 s, known
+             invariants                                    issue)
 ===========  ============================================  ==========================
 
 The fields failure was traced by converting the abc witness and replaying
@@ -938,9 +943,10 @@ and let it rise once the issue has been idle for 8 cycles and the harness's
 cluster has nothing left to report. Every trace of the design is a trace of
 these runs, provided that the real cluster never reports once the quiet
 time has passed. ``a_quiet_drained`` in the order checker asserts exactly
-that in every top-level test. The bound of the retry task does not reach two
-passes that are each rerun twice, and the unbounded form is left to the
-pipeline task.
+that in every top-level test. The cut was kept although the top-level
+tests that carry ``a_quiet_drained`` have not been run since it was added.
+The bound of the retry task does not reach two passes that are each rerun
+twice, and the unbounded form is left to the pipeline task.
 
 The pipeline task reads the harness with ``INDUCTION`` defined, which adds
 the strengthening invariants: the order of the pass pointers (retire, write
