@@ -943,8 +943,9 @@ and let it rise once the issue has been idle for 8 cycles and the harness's
 cluster has nothing left to report. Every trace of the design is a trace of
 these runs, provided that the real cluster never reports once the quiet
 time has passed. ``a_quiet_drained`` in the order checker asserts exactly
-that in every top-level test. The cut was kept although the top-level
-tests that carry ``a_quiet_drained`` have not been run since it was added.
+that in every top-level test. Of the top-level tests, dense_random,
+retry_stages, retry_third_failure and abort_reads have been run with it on
+the dense build and pass; the other tests and the sparse build have not.
 The bound of the retry task does not reach two passes that are each rerun
 twice, and the unbounded form is left to the pipeline task.
 
