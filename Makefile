@@ -33,7 +33,10 @@ TB_BIN     := $(TB_DIR)/V$(TB_TOP)
 TB_SP_DIR  := $(BUILD)/tb_sparse
 TB_SP_BIN  := $(TB_SP_DIR)/V$(TB_TOP)
 TB_SP_VLT  := dv/tb/sk_sparse.vlt
-COV_FLAGS  := --coverage-line --coverage-user
+# Line and user coverage only in make coverage (COV=1), because the
+# instrumented testbenches take several times longer to compile
+COV        ?= 0
+COV_FLAGS  := $(if $(filter 1,$(COV)),--coverage-line --coverage-user,)
 VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
               -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
 COV_DIR    := $(BUILD)/coverage
@@ -148,19 +151,20 @@ test-long: $(TB_BIN) $(TB_SP_BIN) $(DENSE_FIGURE)
 # ---------------------------------------------------------------------------
 # Coverage of the CI runs of make test, per build
 # ---------------------------------------------------------------------------
-# Reads the coverage files that test-top-dense and test-top-sparse leave,
-# one per run, and fails when one is missing or a build is below 90%.
-# Given together with test, coverage reads its runs and the mutants wait
-# for its builds to end
+# Builds both testbenches with coverage in their own folder, runs the CI
+# lists on them and reads one coverage file per run. It fails when a file
+# is missing or a build is below 90%.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-coverage: | test
 mutants-ci: | test
 endif
 
+COV_BUILD := $(BUILD)/cov
+
 coverage:
+	$(MAKE) test-top BUILD=$(COV_BUILD) COV=1
 	status=0; \
-	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_DIR)/dense $(TOP_TESTS) || status=1; \
-	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_DIR)/sparse $(TOP_TESTS_SPARSE) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_BUILD)/coverage/dense $(TOP_TESTS) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_BUILD)/coverage/sparse $(TOP_TESTS_SPARSE) || status=1; \
 	exit $$status
 
 clean:
