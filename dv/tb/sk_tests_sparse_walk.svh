@@ -78,10 +78,11 @@
     end
   endtask
 
-  // Flips two bits of one word and notes it
+  // Flips bits 0 and 1 of one word and notes it. A word can hold several
+  // codewords, and two random neighbours could fall in two of them and give
+  // two single errors, so both bits are taken from the first.
   function void sparse_double(int ram, int addr, string what);
-    int width = sk_ram_width(ram);
-    int first = $urandom_range(0, width - 2);
+    int first = 0;
     void'(sk_ram_flip(ram, addr, first));
     void'(sk_ram_flip(ram, addr, first + 1));
     sk_report::note($sformatf("fault: %s, bits %0d and %0d of word %0d of %s at cycle %0d", what,
