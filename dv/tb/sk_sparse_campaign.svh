@@ -113,8 +113,10 @@ class sk_sparse_campaign extends sk_campaign;
       if ($test$plusargs("RAMS"))
         $display("  ram %0d: %s, %0d words of %0d bits", i, path, sk_ram_depth(i), sk_ram_width(i));
       if (find(path, ".g_vb[") >= 0) begin
-        if (find(path, "u_guest") >= 0) guest_v[index_after(path, "g_vb")][half] = i;
-        else home_v[index_after(path, "g_vb")][half] = i;
+        // One RAM holds the home codeword in its low half and the guest
+        // codeword in its high half
+        home_v[index_after(path, "g_vb")][half]  = i;
+        guest_v[index_after(path, "g_vb")][half] = i;
       end else if (find(path, ".g_acc[") >= 0) begin
         acc_ram[index_after(path, "g_acc")][half] = i;
       end else if (find(path, ".u_wb") >= 0) begin
@@ -294,7 +296,8 @@ class sk_sparse_campaign extends sk_campaign;
 
   // A VPI word: a given address, or the address of the count-th write to
   // the RAM after the stage has started
-  function void vpi_word(sk_flip flip, int ram, string name, int addr, int unsigned count);
+  function void vpi_word(sk_flip flip, int ram, string name, int addr, int unsigned count,
+                         int first_bit = 0, int width = 0);
     flip.ram_index    = ram;
     flip.word         = new();
     flip.word.kind    = SK_SITE_V;
@@ -303,7 +306,8 @@ class sk_sparse_campaign extends sk_campaign;
     flip.word.name    = name;
     flip.any_address  = count != 0;
     flip.write_target = count;
-    flip.bit_index    = $urandom_range(0, sk_ram_width(ram) - 1);
+    if (width == 0) width = sk_ram_width(ram) - first_bit;
+    flip.bit_index    = first_bit + $urandom_range(0, width - 1);
     flip.word.bits    = '{flip.bit_index};
     flip.site         = flip.word.describe();
   endfunction
@@ -321,10 +325,10 @@ class sk_sparse_campaign extends sk_campaign;
         array = $urandom_range(0, 15);
         if (flip.kind == SK_FLIP_RAM_V)
           vpi_word(flip, home_v[array][v_half], $sformatf("home v[%0d]", array), 0,
-                   $urandom_range(1, fill_writes));
+                   $urandom_range(1, fill_writes), 0, sk_ram_width(home_v[array][v_half]) / 2);
         else
           vpi_word(flip, guest_v[array][v_half], $sformatf("guest v[%0d]", array), 0,
-                   $urandom_range(1, fill_writes));
+                   $urandom_range(1, fill_writes), sk_ram_width(guest_v[array][v_half]) / 2);
       end
       SK_FLIP_RAM_WT: begin
         length = (array < 0) ? 0 : list_length(array);

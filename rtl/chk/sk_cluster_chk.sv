@@ -246,8 +246,10 @@ module sk_cluster_chk (
   a_sw_done_in_chunk :
   assert property (@(posedge clk) disable iff (rst) sw_done |-> chunk_open != 2'd0);
 
+  // The waiting command starts in the cycle after the last bank read and
+  // frees its place one cycle before the done of the command that ended
   a_sw_two_open :
-  assert property (@(posedge clk) disable iff (rst) chunk_open == 2'd2 |-> !sw_ready);
+  assert property (@(posedge clk) disable iff (rst) chunk_open == 2'd2 && sw_ready |=> sw_done);
 
   c_sw_waiting :
   cover property (@(posedge clk) disable iff (rst || SPARSE == 0) chunk_open == 2'd2);

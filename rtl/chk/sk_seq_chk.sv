@@ -580,17 +580,16 @@ module sk_seq_chk #(
   wire  sd_hs = sd_valid && sd_ready;
   wire  sw_hs = sw_valid && sw_ready;
   logic sd_open;
-  logic sw_open;
+  logic [1:0] sw_open;
 
   always_ff @(posedge clk) begin
     if (rst || job_hs) begin
       sd_open <= 1'b0;
-      sw_open <= 1'b0;
+      sw_open <= 2'd0;
     end else begin
       if (sd_hs) sd_open <= 1'b1;
       else if (sd_done || load_lost || dma_stop) sd_open <= 1'b0;
-      if (sw_hs) sw_open <= 1'b1;
-      else if (sw_done || chunk_lost) sw_open <= 1'b0;
+      sw_open <= sw_open + 2'(sw_hs) - 2'(sw_done || chunk_lost);
     end
   end
 
@@ -613,8 +612,9 @@ module sk_seq_chk #(
   a_sd_one :
   assert property (@(posedge clk) disable iff (rst) sd_hs |-> !sd_open);
 
-  a_sw_one :
-  assert property (@(posedge clk) disable iff (rst) sw_hs |-> !sw_open);
+  // One command runs and one waits behind it
+  a_sw_two :
+  assert property (@(posedge clk) disable iff (rst) sw_hs |-> sw_open != 2'd2);
 
   a_sw_fields :
   assert property (@(posedge clk) disable iff (rst)
@@ -622,7 +622,7 @@ module sk_seq_chk #(
       (!sw_first || sw_chunk == '0));
 
   a_sparse_quiet :
-  assert property (@(posedge clk) disable iff (rst) rewind |-> !sw_valid && !sw_open);
+  assert property (@(posedge clk) disable iff (rst) rewind |-> !sw_valid && sw_open == 2'd0);
 
   a_sparse_stop :
   assert property (@(posedge clk) disable iff (rst) dma_stop |-> !sd_valid && !$rose(sw_valid));
