@@ -594,8 +594,7 @@
              job_cycles[0], busy_cycles[0], layers[0].busy_estimate());
     $display("MEASURE sparse_target dense job cycles %0d, ratio %0.3f (target 0.5 at most)",
              dense_cycles, ratio);
-    $display({"MEASURE sparse_target parts: k-group load %0d, first V fill %0d, block reads %0d, ",
-              "pass gaps %0d, wait for commit %0d, other waits %0d, last drain and write-out %0d"},
+    $display("MEASURE sparse_target parts: k-group load %0d, first V fill %0d, block reads %0d, pass gaps %0d, wait for commit %0d, other waits %0d, last drain and write-out %0d",
              target_parts[PART_LOAD], target_parts[PART_FIRST_V], target_parts[PART_BLOCKS],
              target_parts[PART_GAPS], target_parts[PART_COMMIT], target_parts[PART_OTHER],
              target_parts[PART_TAIL]);

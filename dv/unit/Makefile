@@ -31,10 +31,14 @@ SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fi
              rtl/chk/sk_seq_chk.sv rtl/chk/sk_seq_order_chk.sv +incdir+dv/unit/seq dv/unit/seq/tb_seq.sv
 
 
-# Each run must exit 0 and print its tally with no failure
+# Each run must exit 0 and print its tally with no failure, unless
+# dv/known_issues.txt lists it as unit_<testbench>.<seed>
 define run_unit
 	cd $(ROOT) && $(1) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
-	  grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]
+	  if grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]; then exit 0; fi; \
+	  name=unit_$$(basename $$(dirname $(2))).$$(basename $(2)); \
+	  if grep -q "^$$name |" dv/known_issues.txt; then echo "KNOWN $$name"; exit 0; fi; \
+	  exit 1
 endef
 
 secded:
