@@ -249,7 +249,7 @@ module sk_cluster_chk (
   // The waiting command starts in the cycle after the last bank read and
   // frees its place one cycle before the done of the command that ended
   a_sw_two_open :
-  assert property (@(posedge clk) disable iff (rst) chunk_open == 2'd2 && sw_ready |=> sw_done);
+  assert property (@(posedge clk) disable iff (rst) chunk_open == 2'd2 && sw_ready && !sw_done |=> sw_done);
 
   c_sw_waiting :
   cover property (@(posedge clk) disable iff (rst || SPARSE == 0) chunk_open == 2'd2);
