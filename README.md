@@ -31,10 +31,14 @@ and one level interrupt reports completion and errors.
 - Sparse build (`rtl/sk_sparse.f`): weights pruned in the Winograd domain,
   stored as 8x8 blocks of 12-bit transformed weights with an occupancy bitmap
   and a guest bitmap per (kb, cb) (`doc/interface.rst`, section 5.4). A
-  decoder loads each k-group into 16 per-array weight banks and block lists
-  with SECDED, every array walks its own list and skips zero blocks, and a
-  block of position p can run on array p + 1 (guest) so that software can
-  balance the arrays. 1x1 layers take dense int8 weights in this build.
+  decoder reads each table beat once, keeps the tables on chip with SECDED
+  and writes two blocks at a time into 16 per-array weight banks and block
+  lists. Every array walks its own list and skips zero blocks, all arrays
+  start the next pass together from list heads read ahead, and a block of
+  position p can run on array p + 1 (guest) so that software can balance
+  the arrays. A block-list double error is repaired from the kept tables.
+  The home and guest V of an array share one RAM word. 1x1 layers take
+  dense int8 weights in this build.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
@@ -49,8 +53,9 @@ and one level interrupt reports completion and errors.
   the drain on data still held repeats only that drain from the held
   accumulator half. The third failure of one pass stops the job with status
   FAULT and its source as suspect. A V fill or drain that loses its end
-  fails its pass after a bound of 1,024 cycles, so no job waits on it
-  forever.
+  fails its pass after a bound of 1,024 cycles, and a job that neither
+  commits nor retires a pass for 131,072 cycles stops with FAULT. The end of
+  every job returns the units' control state to idle.
 - Descriptor ring with checks, status codes, error log, interrupt, and job and
   busy cycle counters. The register map is in `include/sk_regs.h`.
 
@@ -61,22 +66,23 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.501, missed (26,369 to 26,397 cycles on three seeds); 0.56 to 0.62 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
+| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 (25,722 cycles, seed larkspur), not yet established: that run failed on a checker assertion since corrected, and the corrected run has not been made (known issue sparse_target) | `make test` (`sparse_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
+| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 1,911 and 253, missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
+| Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (468 corrected, 1,232 detected and recovered, 300 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
-| Mutants killed | 30 of 30, or survivors proved equivalent (at most two waived) | 26 killed, 3 proved equivalent, 1 waived | `make mutants-ci` |
+| Mutants killed | every row killed, or proved equivalent (at most two waived) | of the first 30 rows, 26 killed, 3 proved equivalent, 1 waived; of the 6 sparse rows, m39 proved equivalent and m34 to m38 not yet run (m33 left the table when its line was removed) | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
-| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test` (`rate_c256`) |
-| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test` (`rate_c512`) |
-| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test` (`rate_c2048`) |
+| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
+| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
+| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (77 corrected, 169 detected and recovered, 54 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
-| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test` (`conv1_rate`) |
+| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
-The sparse figure misses its target by about 50 cycles. The first measurement of the
-sparse build gave 0.557, and reading the staging words of a sparse drain back
-between its writes brought it to 0.501. The rest of the overhead is listed
-in the known issues (sparse_target, sparse_pass_gap).
+The sparse figure was 0.501 before the pass gap was removed and the decoder
+wrote two blocks at a time. The busy cycle count of that run equals the
+model's pass work (20,384 cycles).
 
 A drain repeat runs under the next pass's accumulate and adds no array
 cycles, so its figures only reflect the later write-out of the repeated pass,
@@ -86,7 +92,7 @@ known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
 
-`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. Hold timing, placement and routing are not part of this target. The table gives each unit's result.
+`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. `SK_SPARSE=1` selects the sparse build's file list (`make synth-sparse-sk_sparse_dec`, `make synth-sparse-sk_spad`). The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. The table gives each unit's last result.
 
 | Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) |
 |---|---|---|---|---|---|
@@ -99,21 +105,13 @@ known-issues list gives the cause of each figure below 85%.
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
 
-The constraints hold no timing exception. The output unit holds the
-job-level input cfg_conv1 in a register loaded with each drain command, so
-the input no longer reaches the output transform's row selects. The sk_out
-row was measured with that register, before the sparse drain was added
-(`make synth SYN_UNITS=sk_out`). The sk_regs, sk_seq and sk_dma rows
-were measured on the present RTL (`make synth SYN_UNITS="sk_seq sk_dma
-sk_regs"`), and the sk_xform row on
-the transform RTL with 1x1 layers and the window parity, just before the
-shared SECDED word decoder gained error flags that the transform leaves
-unconnected (`make synth SYN_UNITS=sk_xform`). The sk_acc_stage RTL has not
-changed since its row was measured. The sk_spad and sk_cluster rows were
-measured before tile-pass retry, the address and tag parity, the SECDED
-decode in the readers, the weight streaming for deep layers and 1x1 layers
-were added, and have not been measured again, so the timing of the whole
-present design is not established.
+The constraints hold no timing exception. The sk_regs, sk_seq and sk_dma rows were measured before the stop-to-idle changes of this version, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The sparse decoder, the sparse scratchpad and the sparse cluster have not been synthesized, so the timing of the whole present design is not established.
+
+The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 728 in the sparse scratchpad before its V RAMs were merged. The merged V RAM (32 words of 208 bits) tiles into 8 macros per half, so the present sparse scratchpad should come to 984, a count that `make macros` has not confirmed.
+
+`make pnr` takes each unit under 40,000 cells (sk_regs, sk_seq and the sparse decoder) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
+
+`make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. It passed on the RTL of the dense and the sparse top, whose netlists are too large for Icarus, and on the synthesized ASAP7 netlist of sk_regs. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
 
 ## Known issues
 
@@ -138,22 +136,22 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `lint` | Verilator `-Wall` and slang on the dense and the sparse build |
 | `elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default) |
-| `synth` | ASAP7 synthesis and slow-corner timing per unit, arrays over 4,096 bits mapped to the platform's fake RAM macros (outside CI, about 4 h 20 min) |
-| `mutants-ci` | All 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test, with their tally. The 17 top-level rows share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
+| `test-long` | The information-only layer figures (`rate_c256`, `rate_c512`, `rate_c2048`, `conv1_rate`), `sparse_space_long` and the further seeds of the random tests (outside CI, not yet run in this form) |
+| `coverage` | Both testbenches built with line and user coverage in their own folder, the CI lists run on them, and the line, branch and cover-point figures per build against 90% (outside CI: not yet run, so no figure exists) |
+| `mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its test, with the tally; the top-level rows of each build share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
-| `formal` | SymbiYosys on the sequencer at small sizes: write order, write once, retry bound, stop time (outside CI; it fails today, because three of its seven tasks are undecided or fail, as the known-issues list says; `doc/test_plan.rst`, section 2.6) |
+| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6). Any failed, timed-out or undecided task fails the target. Order and fields (depths 40 and 48) and retry (depth 32, short quiet time) pass, third is proved and reach_third is reached; stop, pipeline and rerun are undecided and once was not run, so the target fails and stays outside CI |
+| `synth` | ASAP7 synthesis and slow-corner timing per unit (outside CI) |
+| `pnr` | Stock OpenROAD layout of the units under 40,000 cells and the sign-off check (outside CI) |
+| `xprop`, `netlist-sim`, `macros` | Reset from X in Icarus, a top-level test on a word-level netlist, and the macro count of the RAM wrappers (outside CI) |
 
 The top-level testbench simulates about 10,000 clock cycles per second on one
-core, so `make test` runs its top-level tests side by side. The longest run,
-`rate_c2048` (650,000 cycles), takes about a minute on its own.
-`.ci/run` on a clean clone with an empty HOME took 27 min 34 s on an 8-core
-machine before the sparse build was added. The sparse build adds a second
-top-level testbench and five unit testbenches, so `make test` builds the
-unit testbenches four at a time and the two top-level testbenches side by
-side. A clean-clone run of the present version has not been timed to its
-end, so its length is not stated here. It is well above the ten minutes
-that CI aims at.
+core, so `make test` runs its top-level tests side by side. Each top-level
+testbench takes 15 to 30 minutes to compile, most of it one compile unit of
+the arrays. A clean-clone run of `.ci/run` on this version has not been
+timed, so its length is not stated here. It is above the half hour that CI
+aims at.
 
 ## Documents
 
