@@ -66,7 +66,7 @@ Measured results are filled in by the runs named beside them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 (25,722 cycles, seed larkspur), not yet established: that run failed on a checker assertion since corrected, and the corrected run has not been made (known issue sparse_target) | `make test` (`sparse_target`) |
+| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 to 0.489 (25,721 to 25,727 cycles on three seeds); 0.52 to 0.58 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 1,911 and 253, missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
@@ -81,8 +81,11 @@ Measured results are filled in by the runs named beside them.
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
 The sparse figure was 0.501 before the pass gap was removed and the decoder
-wrote two blocks at a time. The busy cycle count of that run equals the
-model's pass work (20,384 cycles).
+wrote two blocks at a time. Its busy cycle count equals the model's pass
+work (20,384 cycles), and the rest of its 25,722 cycles (seed larkspur) is
+the k-group load (2,697), the first V fill (9), gaps between passes (513),
+waits for the commit of the pass two back (1,456), other waits (337) and the
+last drain and write-out (327), as `sparse_target` prints them.
 
 A drain repeat runs under the next pass's accumulate and adds no array
 cycles, so its figures only reflect the later write-out of the repeated pass,
