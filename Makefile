@@ -37,8 +37,15 @@ TB_SP_VLT  := dv/tb/sk_sparse.vlt
 # instrumented testbenches take several times longer to compile
 COV        ?= 0
 COV_FLAGS  := $(if $(filter 1,$(COV)),--coverage-line --coverage-user,)
+# C++ level of the model code; the code run once at start-up (Verilator's
+# slow files) is compiled without optimization. Files are compiled one by one
+# and long functions are split, because GCC's time on one very long function
+# grows faster than its length.
+CXX_OPT    ?= -O2
+VL_CXX     := --output-groups 0 --output-split-cfuncs 1000 \
+              -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) OPT_SLOW=-O0"
 VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-              -O2 -j $(JOBS) -CFLAGS "-O2 -I$(CURDIR)/include -I$(CURDIR)/dv/model"
+              -O2 -j $(JOBS) $(VL_CXX) -CFLAGS "-I$(CURDIR)/include -I$(CURDIR)/dv/model"
 COV_DIR    := $(BUILD)/coverage
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb

@@ -232,13 +232,15 @@ class Runner:
         return code, time.time() - start
 
     def top_flags(self, slot, jobs):
-        """The top Makefile's Verilator flags with the C++ level swapped."""
+        """The top Makefile's Verilator flags at the mutant runs' C++ level."""
         proc = subprocess.run(["make", "-s", "--no-print-directory", "BUILD=build",
-                               f"JOBS={jobs}",
+                               f"JOBS={jobs}", f"CXX_OPT={self.args.opt}",
                                "--eval=mutant-flags: ; $(info $(VL_FLAGS))", "mutant-flags"],
                               cwd=slot, stdout=subprocess.PIPE, text=True, check=True)
         flags = proc.stdout.strip()
-        return re.sub(r'-CFLAGS "-O\d', f'-CFLAGS "{self.args.opt}', flags)
+        if f"OPT_FAST={self.args.opt}" not in flags:
+            raise RuntimeError(f"the top Makefile's flags do not take CXX_OPT: {flags}")
+        return flags
 
     def build_top(self, slot, tag, jobs=2, build="dense"):
         binary = slot / BUILDS[build][1]

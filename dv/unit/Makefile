@@ -10,7 +10,8 @@ VERILATOR ?= verilator
 # would get one job slot, so it is run without MAKEFLAGS
 VERILATE  := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
 VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-PINMISSING \
-             --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl
+             --x-assign unique --x-initial unique -j $(JOBS) +incdir+$(ROOT)/rtl \
+             --output-groups 0 --output-split-cfuncs 1000 -MAKEFLAGS "OPT_SLOW=-O0"
 
 # A testbench instance that leaves a port out fails the build.
 PIN_CHECK := -Werror-PINMISSING
