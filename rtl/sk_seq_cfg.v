@@ -150,12 +150,14 @@ module sk_seq_cfg (
     end
   end
 
-  // One bit per derivation stage; ready when the last stage holds the job
+  // One bit per derivation stage; ready when the last stage holds the job.
+  // A load drops the stages of an older job, so that a job accepted soon
+  // after a stopped one never sees the older job's ready.
   always @(posedge clk) begin
-    if (rst) begin
-      pipe_reg <= {STAGES{1'b0}};
+    if (rst | load) begin
+      pipe_reg <= {{(STAGES - 1) {1'b0}}, load};
     end else begin
-      pipe_reg <= {pipe_reg[STAGES-2:0], load};
+      pipe_reg <= {pipe_reg[STAGES-2:0], 1'b0};
     end
   end
 
