@@ -68,7 +68,7 @@ TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dens
                     sparse_format sparse_retry sparse_reset sparse_target \
                     sparse_head_group sparse_head_repair sparse_head_stop sparse_head_deep \
                     sparse_lane_last sparse_acc_group sparse_wrap sparse_space sparse_conv1_limits \
-                    sparse_recovery_cost sparse_campaign state_flips
+                    sparse_recovery_cost sparse_campaign state_flips sparse_unused_slots
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal clean

@@ -90,6 +90,7 @@ SEEDS = {
     "sparse_space": [("stinkhorn", 613), ("earthstar", 617)],
     "sparse_space_long": [("jellyear", 619)],
     "sparse_conv1_limits": [("enoki", 631)],
+    "sparse_unused_slots": [("chickweed", 641), ("groundsel", 643)],
 }
 
 # Seeds that only make test-long runs, by test

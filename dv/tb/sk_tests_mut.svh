@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// sk_tests_mut.svh : stride limits and V fill handshake tests
+// sk_tests_mut.svh : stride limits, V fill handshake and slot tests
 // ---------------------------------------------------------------------------
 typedef class sk_tests;
 
@@ -18,6 +18,7 @@ class sk_tests_mut;
     case (name)
       "stride_limits":    self.stride_limits();
       "vfill_ready_hold": self.vfill_ready_hold();
+      "sparse_unused_slots": self.sparse_unused_slots();
       default:            found = 1'b0;
     endcase
   endtask
@@ -188,5 +189,70 @@ class sk_tests_mut;
     sk_report::check(
         held_offers > 0 && taken > 0, $sformatf(
         "V fill commands held while ready was low: %0d cycles, %0d taken", held_offers, taken));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // sparse_unused_slots
+  // -------------------------------------------------------------------------
+  // A one-tile layer leaves slots 1 to 3 of every sparse pass empty, so
+  // their V words are never read. Both codewords of those words get a double
+  // error before the job, which must still end OK and exact with nothing
+  // logged or corrected. The first job writes valid codewords into every V
+  // word of both halves, so each flip is a double error.
+  task sparse_unused_slots();
+    sk_sparse_layer layers[2];
+    int             rams  [$];
+    int unsigned    value;
+    int unsigned    flipped = 0;
+    int unsigned    entries;
+    bit             ended;
+    bit             found;
+
+    if (!tests.sparse_build_needed("sparse_unused_slots")) return;
+    env.mem.read_latency  = $urandom_range(8, 60);
+    env.mem.write_latency = $urandom_range(8, 60);
+    env.mem.set_backpressure(60, 100);
+    tests.sparse_ring(3);
+
+    layers[0] = tests.sparse_layer("every_slot", 1, 8, 8, 64, 8);
+    layers[1] = tests.sparse_layer("one_tile", 0, 4, 4, 64, 8);
+    foreach (layers[i]) begin
+      layers[i].occupancy_pct = 100;
+      tests.sparse_spread(layers[i]);
+      layers[i].build();
+      env.load(layers[i]);
+    end
+
+    tests.sparse_job(layers[0], sk_reg::result_ok, ended);
+    if (!ended) return;
+
+    // V words of slots 1 to 3, address {cb, slot}
+    tests.sparse_rams(32, 208, 208, "", rams);
+    if (rams.size() != 32) begin
+      sk_report::fail($sformatf("%0d V RAMs of 32 words found, expected 32", rams.size()));
+      return;
+    end
+    foreach (rams[i]) begin
+      for (int addr = 0; addr < 32; addr++) begin
+        if (addr % 4 == 0) continue;
+        void'(sk_ram_flip(rams[i], addr, 0));
+        void'(sk_ram_flip(rams[i], addr, 1));
+        void'(sk_ram_flip(rams[i], addr, 104));
+        void'(sk_ram_flip(rams[i], addr, 105));
+        flipped++;
+      end
+    end
+    sk_report::note($sformatf("fault: double errors in both codewords of %0d unused V words",
+                              flipped));
+
+    env.read(sk_reg::corr_count, value);
+    tests.sparse_job(layers[1], sk_reg::result_ok, ended);
+    if (!ended) return;
+
+    tests.sparse_log_find(0, 0, found, entries);
+    sk_report::check(entries == 0, $sformatf("one_tile: %0d error log entries, expected none",
+                                             entries));
+    env.expect_reg(sk_reg::corr_count, 0, "one_tile: CORR_COUNT");
+    env.expect_reg(sk_reg::suspect, 0, "one_tile: SUSPECT");
   endtask
 endclass
