@@ -548,7 +548,38 @@ and ``sk_sparse_dec_blk``), the block walker (``sk_sparse_walk``) and the
 sparse generate branches of ``sk_spad`` and ``sk_cluster``. ``draw.py`` takes
 only the lines inside those branches, named by their generate labels. Each
 row runs sparse_random on the sparse build, the end-to-end test of every one
-of these files.
+of these files. Row m33 left the table when the joined pass start of the
+walkers removed its line, and a draw with seed shearwater added m39, a sparse
+control line, which eqy proves equivalent.
+
+The first run of the sparse rows, in the ``make mutants-ci`` run below,
+killed m34 to m38 on the first seed of sparse_random, as listed below.
+
+======  ===================================  ==========================================
+Row     Mutated behaviour                    Killed by (sparse_random, seed spruce)
+======  ===================================  ==========================================
+m34     Block beat taken without its valid   Decoder assertion a_write_busy
+m35     Decoder ready only in a cycle that   Job ends with FAULT, no output written
+        accepts a load, so never raised
+m36     Kb of every queued beat stuck at 7   2,394 of 2,484 output bytes differ from
+                                             the model
+m37     Tile count of the walker's pass      Scratchpad assertion a_svb_written (a V
+        stuck at 7                           word read that the pass did not write)
+m38     V address parity without the slot    Job ends with FAULT, no output written
+======  ===================================  ==========================================
+
+Because m37 is caught only through a checker, the top-level test
+sparse_unused_slots was added to show the same fault at the ports. A first
+job writes every V word of both halves, the testbench then puts a double
+error into both codewords of every V word of slots 1 to 3, and a one-tile
+layer (4 x 4 x 64 to 8, pad 0) runs. That job must end OK and exact against
+the model, with no error log entry and CORR_COUNT 0, because a pass of one
+tile never reads those words. The test passes on the clean design (seeds
+chickweed and groundsel) and kills m37 on seed chickweed, again first through
+a_svb_written, whose 1,000 failures end the run. Run by hand on the same
+binary with ``+MUTANT=37`` and the error limit raised, the test's own checks
+fail as well: the job ends with FAULT, V RAM double errors fill the error log,
+and no output is written. The row keeps sparse_random as its test.
 
 Row m19 left the table when its line was removed from the input transform,
 and a later draw (seed merlin) added m31 in the same unit and class. Row m22
@@ -558,17 +589,18 @@ line. The ids
 of rows that left are not reused.
 
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
-command in the README. It runs all 30 rows: the ten whose test is a unit
-testbench (m16, m18, m20, m21, m23 to m26, m31 and m32), the three eqy proofs (m02, m08 and
-m15) and the 17 top-level rows (m01, m03 to m07, m09 to m14, m17 and m27 to
-m30). It prints the tally per unit and fails on any row that is neither killed
+command in the README. It runs all 36 rows: the ten whose test is a unit
+testbench (m16, m18, m20, m21, m23 to m26, m31 and m32), the four eqy proofs
+(m02, m08, m15 and m39), the 17 top-level rows of the dense build (m01, m03 to
+m07, m09 to m14, m17 and m27 to m30) and the five of the sparse build (m34 to
+m38). It prints the tally per unit and fails on any row that is neither killed
 nor proved, other than the waived m01, and on any row whose line is found
 neither at its place nor elsewhere in its unit. ``make mutants-check`` fails
 on such a row as well. Such a row leaves the table, and ``draw.py --append``
 draws its replacement.
 
 The top-level rows share one testbench build per build. The rows whose test
-belongs to the sparse test list alone (m33 to m38) share a sparse build,
+belongs to the sparse test list alone (m34 to m38) share a sparse build,
 and the others a dense build. In one copy of the RTL, the
 condition or right-hand side of each row's line is rewritten as
 ``((sk_mut_pkg::sel == N) ? (new) : (old))``, where N is the row number.
@@ -579,7 +611,7 @@ exactly the row's one-line change with every other line at its old text. Each
 row then runs its test on every seed, as a row built on its own does, and the
 kill rule is unchanged. The clean runs use ``+MUTANT=0`` on the same binary.
 The two arms share one context width and sign, which keeps the change exact
-for the unsigned expressions that all 17 rows mutate. A row whose change does
+for the unsigned expressions that all 22 rows mutate. A row whose change does
 not lie inside one condition or right-hand side, or every row when the shared
 build fails, is built on its own copy instead. ``make mutants`` still builds
 each row on its own copy with only its line changed. It stays outside CI and
@@ -587,10 +619,16 @@ serves as the cross-check. Built on its own copy for the timing below, m07
 was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and
 m04 and m07 were killed by their own builds before.
 
-The table below gives the tally per unit from the run of ``make mutants-ci``
-inside ``.ci/run`` on a clean clone of the present design (eight cores, with
-one synthesis run beside it). The whole target took 7.6 min, of which the
-shared top-level build took 3.4 min.
+The table below gives the tally per unit from the last run of ``make
+mutants-ci JOBS=4``, started alone without ``make test`` before it. It ran
+every row of the table. In that run the proof of m15 failed on two partitions
+(``held_addr_reg`` and ``err_addr_next``), because its configuration cut the
+scratchpad's double-error path at the port flags, which now also load a held
+report per port. With the port flags, the grant and the
+address words kept inside the partitions, m15 proves in 3.2 min
+(``python3 dv/mutants/run.py --ids m15``), and the same configuration fails
+when the pick is changed to the lowest flag plus one. The table counts m15
+from that run.
 
 ===========  ====  ======  ======  ================
 Unit         Rows  Killed  Proved  Survived, waived
@@ -602,8 +640,34 @@ scratchpads     4       3       1                 0
 transform       4       4       0                 0
 cluster         4       4       0                 0
 output          4       4       0                 0
-Total          30      26       3                 1
+sparse          6       5       1                 0
+Total          36      31       4                 1
 ===========  ====  ======  ======  ================
+
+The run took 59.1 min on the shared eight-core machine, with no compiler
+cache and a load average of 21 to 25 from other work, one more sparse
+testbench build of three compile jobs among it. The two shared builds ran side
+by side with two compile jobs each, beside three unit testbench builds or
+proofs of two jobs each, so ``JOBS=4`` gave up to ten compile processes. The
+shared builds set the length of the run, as the phases below show.
+
+==========================================  ==========  =====================
+Phase                                       Wall clock  Ended after
+==========================================  ==========  =====================
+Unit testbench rows and eqy proofs, three   46.0 min    46.0 min
+at a time, from their clean builds
+Shared dense build (17 rows)                49.2 min    49.2 min
+Dense clean runs, two at a time             2.2 min     51.5 min
+Dense rows, two at a time                   5.2 min     56.6 min
+Shared sparse build (5 rows)                53.9 min    53.9 min
+Sparse clean runs (sparse_random, four      1.5 min     55.4 min
+seeds), two at a time
+Sparse rows, two at a time                  3.7 min     59.1 min
+==========================================  ==========  =====================
+
+An earlier run of the first 30 rows inside ``.ci/run`` on a clean clone
+(eight cores, with one synthesis run beside it and a compiler cache) took
+7.6 min, of which the shared top-level build took 3.4 min.
 
 Earlier runs on a machine loaded by other work were slower. With three rows
 at a time and a load average of 14 to 18, the unit testbench rows and the
