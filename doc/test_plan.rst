@@ -1212,6 +1212,11 @@ sparse_recovery_cost (DR-8, DR-20)     Sparse target layer, memory latency 40 an
 sparse_campaign                        500 random single-bit flips during sparse jobs
                                        (section 2.8): at least 99% corrected, detected
                                        or harmless
+sparse_unused_slots                    An 8x8x64 to 8 job fills every V word, then a
+                                       double error in both codewords of every V word
+                                       of slots 1 to 3 and a one-tile 4x4x64 to 8
+                                       job, pad 0: OK, exact, no log entry, CORR_COUNT
+                                       0 (section 2.4)
 =====================================  ===============================================
 
 The dense figure of sparse_target is the job cycle count that dense_target
