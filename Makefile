@@ -33,9 +33,9 @@ TB_BIN     := $(TB_DIR)/V$(TB_TOP)
 TB_SP_DIR  := $(BUILD)/tb_sparse
 TB_SP_BIN  := $(TB_SP_DIR)/V$(TB_TOP)
 TB_SP_VLT  := dv/tb/sk_sparse.vlt
-# Line and user coverage only in make coverage (COV=1), because the
-# instrumented testbenches take several times longer to compile
-COV        ?= 0
+# The top-level testbenches carry line and user coverage, so that make
+# coverage reads the files of make test's own runs. COV=0 leaves it out.
+COV        ?= 1
 COV_FLAGS  := $(if $(filter 1,$(COV)),--coverage-line --coverage-user,)
 # C++ level of the model code; the code run once at start-up (Verilator's
 # slow files) is compiled without optimization. Files are compiled one by one
@@ -158,20 +158,21 @@ test-long: $(TB_BIN) $(TB_SP_BIN) $(DENSE_FIGURE)
 # ---------------------------------------------------------------------------
 # Coverage of the CI runs of make test, per build
 # ---------------------------------------------------------------------------
-# Builds both testbenches with coverage in their own folder, runs the CI
-# lists on them and reads one coverage file per run. It fails when a file
-# is missing or a build is below 90%.
+# Reads one coverage file per run of the two CI lists. It fails when a file
+# is missing or a build is below 90% of its lines or branches. After make
+# test in the same call it reads that run's files; alone it runs the
+# top-level lists first.
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 mutants-ci: | test
+coverage: | test
+else
+coverage: test-top
 endif
 
-COV_BUILD := $(BUILD)/cov
-
 coverage:
-	$(MAKE) test-top BUILD=$(COV_BUILD) COV=1
 	status=0; \
-	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_BUILD)/coverage/dense $(TOP_TESTS) || status=1; \
-	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_BUILD)/coverage/sparse $(TOP_TESTS_SPARSE) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_DIR)/dense $(TOP_TESTS) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_DIR)/sparse $(TOP_TESTS_SPARSE) || status=1; \
 	exit $$status
 
 clean:

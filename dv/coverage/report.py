@@ -90,10 +90,19 @@ def main():
         for seed_name, _ in seeds:
             path = folder / f"{test}.{seed_name}.dat"
             (files if path.exists() else missing).append(path if path.exists() else path.name)
+    # A run that failed as a listed known issue may have stopped before it
+    # wrote its file; it is left out by name, every other gap fails
+    known = run_tests.known_issues()
+    left_out = [name for name in missing
+                if name.endswith(".dat") and (name[:-4] in known or name.split(".")[0] in known)]
+    missing = [name for name in missing if name not in left_out]
     if missing:
         print(f"coverage {args.build}: FAIL, {len(missing)} coverage files missing:")
         for name in missing:
             print(f"  {name}")
+        return 1
+    if not files:
+        print(f"coverage {args.build}: FAIL, no coverage file")
         return 1
 
     # Merge
@@ -151,6 +160,8 @@ def main():
     for rule in exclusions:
         if rule not in used:
             print(f"  exclusion {rule[0]}:{rule[1]} matches no point ({rule[3]})")
+    for name in left_out:
+        print(f"  left out: {name[:-4]} (known issue, no coverage file)")
 
     # Cover properties
     names = sorted(users)
