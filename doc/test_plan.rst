@@ -705,8 +705,8 @@ neighbour:
 - A PE flip is delayed by the skew of its PE (row plus column plus one), a
   V skew flip by its row, a deskew flip by 16 cycles and an accumulate stage
   or array check flip by 24 cycles, within 8 cycles per block of the pass.
-- A flip on the weight path (weight transform, shadow weights, weight delay)
-  falls within the pass's blocks after the first, and ends 12 cycles before
+- A flip on the weight path (weight transform, shadow weights, weight delay,
+  row index) falls within the pass's blocks after the first, and ends 12 cycles before
   the last block, because the rows of a pass's first block are transformed
   during the pass before and those of the next pass during its last block.
   A pass of one block cannot be aimed at, and its class is drawn again.
@@ -739,7 +739,9 @@ Accumulate stage            4%     sk_acc_stage, sk_cluster tags              Ac
 Array checks                2%     V parity results, cluster fault report     Accumulate
 Input transform             7%     sk_xform_in, outside the sum check         V fill
 Input sum check             3%     sk_xform_in sum tree and fault report      V fill
-Weight transform            6%     sk_xform_wt, checksum weights included     Accumulate
+Weight transform            4%     sk_xform_wt, checksum weights included     Accumulate
+Row index and parity        2%     Weight transform row tag, each array's     Accumulate
+                                   row load index, its parity and check
 Output transform            5%     sk_out_xform                               Drain
 Output checks               4%     sk_out_check                               Drain
 Activation RAM              5%     Word of the pass's tile windows            V fill
@@ -768,7 +770,8 @@ column, skew, deskew)      (25)
 Shared cluster registers   Any array, or the accumulate address check
 Input transform and its    The input transform (22), or a V parity failure of
 sum check                  any array
-Weight transform           A lane relation failure of any array
+Weight transform and its    A lane relation failure of any array
+row tag
 Output transform           The output unit (23)
 Output checks              The output unit, or a drained position (0 to 15)
 Any site                   The sequencer's progress bound (26)
@@ -813,39 +816,41 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 391 jobs and 783,414 cycles. None was missed
-and no job stopped, so 100.00% were corrected, detected or harmless, against
-the target of 99%. No log push named a site other than the flipped one, and
-one flip was charged by time. The run left 94 flips in passes discarded or
-rerun for another flip and 89 RAM flips whose word was not read again out of
-the count. The table gives the classes per site class.
+design, with the row index class, counted 2,000 flips in 410 jobs and 773,813
+cycles. None was missed and no job stopped, so 100.00% were corrected,
+detected or harmless, against the target of 99%. One flip was charged by
+time. The run left 80 flips in passes discarded or rerun for another flip and
+80 RAM flips whose word was not read again out of the count, and 2
+corrections were seen with no flipped word read. The table gives the classes
+per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                164          0        146        0        18       0
-PE product                    106          0         93        0        13       0
-PE V, column 0                 95          0         92        0         3       0
-PE V, columns 1-8             107          0         98        0         9       0
-PE active weight              121          0         89        0        32       0
-PE shadow weight               82          0         74        0         8       0
-PE valid and swap              48          0         14        0        34       0
-Checksum column                86          0         76        0        10       0
-Skew and weight delay          56          0         48        0         8       0
-Deskew                         65          0         57        0         8       0
-Accumulate stage               89          0         69        0        20       0
-Array checks                   44          0         36        0         8       0
-Input transform               153          0        146        0         7       0
-Input sum check                52          0         49        0         3       0
-Weight transform               88          0         80        0         8       0
-Output transform               95          0         44        0        51       0
-Output checks                  81          0         21        0        60       0
-Activation RAM                114        114          0        0         0       0
-V RAM                          49         49          0        0         0       0
-Weight RAM                    118        118          0        0         0       0
-Accumulator RAM                84         84          0        0         0       0
-Staging RAM                   103        103          0        0         0       0
-Total                       2,000        468      1,232        0       300       0
+PE partial sum                181          0        163        0        18       0
+PE product                    117          0        108        0         9       0
+PE V, column 0                 92          0         88        0         4       0
+PE V, columns 1-8             116          0        111        0         5       0
+PE active weight              107          0         86        0        21       0
+PE shadow weight               69          0         67        0         2       0
+PE valid and swap              58          0         14        0        44       0
+Checksum column                92          0         79        0        13       0
+Skew and weight delay          57          0         39        0        18       0
+Deskew                         62          0         55        0         7       0
+Accumulate stage               81          0         62        0        19       0
+Array checks                   51          0         45        0         6       0
+Input transform               124          0        118        0         6       0
+Input sum check                50          0         43        0         7       0
+Weight transform               68          0         61        0         7       0
+Output transform              105          0         56        0        49       0
+Output checks                  78          0         12        0        66       0
+Row index and parity           25          0         13        0        12       0
+Activation RAM                131        131          0        0         0       0
+V RAM                          67         67          0        0         0       0
+Weight RAM                     93         93          0        0         0       0
+Accumulator RAM                81         81          0        0         0       0
+Staging RAM                    95         95          0        0         0       0
+Total                       2,000        467      1,220        0       313       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 Runs on earlier designs missed other flips that are now covered: a swap skew
@@ -874,38 +879,40 @@ one k-group and one chunk per pass. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
-run (seed bracken) on the present design counted 300 flips in 95 jobs and
-292,208 cycles. 77 were corrected, 169 detected and recovered, 54 harmless,
-none stopped and none missed, so 100.00% against the target of 99%. The run
-left 15 flips in passes rerun for another flip and 11 RAM flips whose word
-was not read again out of the count. The table gives the classes.
+run (seed bracken) on the present design, with the row index class, counted
+300 flips in 82 jobs and 289,943 cycles. 83 were corrected, 176 detected and
+recovered, 41 harmless, none stopped and none missed, so 100.00% against the
+target of 99%. One flip was charged by time. The run left 17 flips in passes
+rerun for another flip and 6 RAM flips whose word was not read again out of
+the count. The table gives the classes.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                 31          0         28        0         3       0
-PE product                     21          0         20        0         1       0
-PE V, column 0                 14          0         13        0         1       0
-PE V, columns 1-8              14          0         13        0         1       0
-PE active weight               19          0         15        0         4       0
-PE shadow weight               10          0          9        0         1       0
-PE valid and swap              12          0          2        0        10       0
-Checksum column                 8          0          4        0         4       0
-Skew and weight delay           7          0          5        0         2       0
-Deskew                          8          0          8        0         0       0
-Accumulate stage               12          0          8        0         4       0
+PE partial sum                 32          0         30        0         2       0
+PE product                     13          0         13        0         0       0
+PE V, column 0                 11          0         10        0         1       0
+PE V, columns 1-8              23          0         22        0         1       0
+PE active weight               15          0         10        0         5       0
+PE shadow weight               13          0         12        0         1       0
+PE valid and swap              11          0          1        0        10       0
+Checksum column                 7          0          5        0         2       0
+Skew and weight delay           9          0          9        0         0       0
+Deskew                         10          0          9        0         1       0
+Accumulate stage                6          0          4        0         2       0
 Array checks                    7          0          7        0         0       0
-Input transform                22          0         20        0         2       0
-Input sum check                 7          0          5        0         2       0
-Weight transform               13          0          6        0         7       0
-Output transform               11          0          6        0         5       0
-Output checks                   7          0          0        0         7       0
+Input transform                27          0         27        0         0       0
+Input sum check                11          0          9        0         2       0
+Weight transform                4          0          0        0         4       0
+Output transform                6          0          3        0         3       0
+Output checks                  10          0          3        0         7       0
+Row index and parity            2          0          2        0         0       0
 Activation RAM                 21         21          0        0         0       0
-V RAM                          13         13          0        0         0       0
-Weight RAM                     11         11          0        0         0       0
+V RAM                          15         15          0        0         0       0
+Weight RAM                     16         16          0        0         0       0
 Accumulator RAM                14         14          0        0         0       0
-Staging RAM                    18         18          0        0         0       0
-Total                         300         77        169        0        54       0
+Staging RAM                    17         17          0        0         0       0
+Total                         300         83        176        0        41       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 The public registers cost build and run time in every top-level test, because
@@ -1127,10 +1134,20 @@ sparse_wrap (DR-21)                    C = 2,048, every input -128, U = -2,048 a
                                        lanes end OK and exact, lane 0 cancelled to 0
 sparse_space                           Layers at the corners of the legal space with
                                        small H and W (C to 2,048, K 4,096, H to 300,
-                                       no block, every block, 1x1 at C = 512 and K =
-                                       4,096), occupancy drawn per cb: exact. The
-                                       three stream errors at C above 1,100 and a 1x1
-                                       layer with C above 512 end with BAD_WEIGHTS
+                                       W to 300, no block, every block, 1x1 at C =
+                                       512 and K = 4,096), occupancy drawn per cb
+                                       from 0 to 100%, balanced marks and, in a wide
+                                       and a deep layer, marks drawn at random, then
+                                       six layers drawn on a log scale over the
+                                       whole space (3x3 pad 0 and 1, 1x1, C to
+                                       2,048, K to 4,096, H and W to 300) within a
+                                       work budget: exact. The three stream errors
+                                       at C above 1,100 end with BAD_WEIGHTS, with
+                                       nothing of the failing k-group or later
+                                       written, earlier k-groups exact or not
+                                       written, and no log entry, ERR_ADDR or
+                                       SUSPECT change. A 1x1 layer with C above 512
+                                       ends with BAD_WEIGHTS
 sparse_space_long                      Outside CI: 200 to 300 pixels square, 56x56 at
                                        C = 1,024, 12x12 at C = 2,048 and at K = 512,
                                        and a wide 1x1 layer: exact
@@ -1173,7 +1190,8 @@ random sparse layers (H and W from 6 to 24, C and K from 1 to 24, 20 to 95% of
 blocks stored, one layer in eight a 1x1 layer, one in four with transformed
 int8 filters) and every 25th job a 16x16x64 to 64 layer with 40% of its blocks,
 whose lists hold about 26 blocks per array. Every layer has one k-group and one
-chunk per pass. A sparse pass holds the next 4 tiles of its region, and the
+chunk per pass. A sparse pass is an aligned 2x2 square of tiles in the
+region's Z order, so an edge square holds only the tiles that exist, and the
 campaign fails when a V fill names tiles or a tile count outside its plan. The
 accumulate stage of a pass starts when its chunk command is taken (``sw_*``).
 A command whose pass record matches a pass still in flight is that pass's
@@ -1192,10 +1210,13 @@ ends is not fired. The classes that differ from section 2.5 are listed below.
 ==========================  =====  =========================================  ==========
 Class                       Share  Registers or words                         Stage
 ==========================  =====  =========================================  ==========
-PE registers (7 classes)    27%    As in section 2.5                          Accumulate
+PE registers (7 classes)    26%    As in section 2.5                          Accumulate
 Checksum column             3%     As in section 2.5                          Accumulate
 Skew, deskew, accumulate    11%    As in section 2.5, with array checks       Accumulate
-List walkers                9%     sk_sparse_walk                             Accumulate
+List walkers                6%     sk_sparse_walk, outside the row index      Accumulate
+Row index and parity        4%     Walker slot and row index registers and    Accumulate
+                                   their parity, each array's row load
+                                   index, its parity and check
 Sparse decoder              4%     sk_sparse_dec and its table and block      K-group load
                                    units
 Input transform, sum check  7%     As in section 2.5                          V fill
@@ -1215,7 +1236,9 @@ the accumulate stage). A walker flip may be reported by its array, the array
 before it, the accumulate address check or the list, bank or V RAM, and a
 decoder flip by any array, the accumulate address check, the list or the bank
 RAM. An array site may be reported under its own position or the one before,
-because a guest block of position p runs on array p + 1.
+because a guest block of position p runs on array p + 1. The dense weight
+transform and its row tag are left out, because they run only in the 1x1
+jobs.
 
 sparse_campaign, sparse_recovery_cost and the sparse tests added with them
 (sparse_head_group to sparse_conv1_limits in section 2.7) have been checked by

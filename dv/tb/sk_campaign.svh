@@ -34,6 +34,7 @@ typedef enum int {
   SK_FLIP_OUT_CHECK,
   SK_FLIP_WALKER,
   SK_FLIP_DECODER,
+  SK_FLIP_ROW_INDEX,
   SK_FLIP_RAM_ACT,
   SK_FLIP_RAM_V,
   SK_FLIP_RAM_GUEST_V,
@@ -224,7 +225,8 @@ class sk_campaign extends sk_tests;
       SK_FLIP_ARRAY_CHECK:    return 2;
       SK_FLIP_XFORM_IN:       return 7;
       SK_FLIP_XFORM_IN_CHECK: return 3;
-      SK_FLIP_XFORM_WT:       return 6;
+      SK_FLIP_XFORM_WT:       return 4;
+      SK_FLIP_ROW_INDEX:      return 2;
       SK_FLIP_OUT_XFORM:      return 5;
       SK_FLIP_OUT_CHECK:      return 4;
       SK_FLIP_RAM_ACT:        return 5;
@@ -257,6 +259,7 @@ class sk_campaign extends sk_tests;
       SK_FLIP_OUT_CHECK:      return "output checks";
       SK_FLIP_WALKER:         return "list walkers";
       SK_FLIP_DECODER:        return "sparse decoder";
+      SK_FLIP_ROW_INDEX:      return "row index and parity";
       SK_FLIP_RAM_ACT:        return "activation RAM";
       SK_FLIP_RAM_V:          return "V RAM";
       SK_FLIP_RAM_GUEST_V:    return "guest V RAM";
@@ -385,6 +388,20 @@ class sk_campaign extends sk_tests;
     return SK_FLIP_ACC_STAGE;
   endfunction
 
+  // Row index of a weight row and its parity, from the weight transform's
+  // row tag or the list walker to the column where the row is loaded
+  virtual function bit row_index_site(string name);
+    string reg_name = leaf(name);
+    if (find(reg_name, "ipar") >= 0 || find(reg_name, "qpar") >= 0) return 1;
+    if (find(name, ".u_walk.") >= 0)
+      return find(reg_name, "rowa_idx") == 0 || find(reg_name, "rowb_idx") == 0
+          || find(reg_name, "st_q_reg") == 0 || find(reg_name, "rd_q_reg") == 0;
+    if (find(name, ".u_array.") >= 0 && find(name, ".u_pe.") < 0)
+      return find(reg_name, "load_idx") == 0 || find(reg_name, "ridx") == 0;
+    if (find(name, ".u_wt.") >= 0) return find(reg_name, "tag") >= 0;
+    return 0;
+  endfunction
+
   function void add_site(sk_flip_class_e kind, int index);
     class_bits[kind] += longint'(sk_flip_width(index));
     class_regs[kind].push_back(index);
@@ -411,6 +428,10 @@ class sk_campaign extends sk_tests;
       end
       for (int index = first; index < last; index++) begin
         string name = sk_flip_name(index);
+        if (row_index_site(name)) begin
+          add_site(SK_FLIP_ROW_INDEX, index);
+          continue;
+        end
         case (s)
           0: add_site(cluster_class(name), index);
           1:
@@ -504,7 +525,8 @@ class sk_campaign extends sk_tests;
 
   static function bit weight_path(sk_flip flip);
     return flip.kind == SK_FLIP_XFORM_WT || flip.kind == SK_FLIP_PE_W_SHADOW
-        || find(flip.site, "g_wcol") >= 0;
+        || find(flip.site, "g_wcol") >= 0
+        || (flip.kind == SK_FLIP_ROW_INDEX && find(flip.site, "u_walk") < 0);
   endfunction
 
   // Cycles from the start of the stage to the pass's own data at the site

@@ -35,11 +35,12 @@ class sk_sparse_campaign extends sk_campaign;
   // -------------------------------------------------------------------------
   // Classes
   // -------------------------------------------------------------------------
-  // Array registers 41, walkers 9, decoder 4, transform pipelines and their
-  // checks 14, RAM words 32; the dense weight transform is idle here
+  // Array registers 40, walkers 6, row indices 4, decoder 4, transform
+  // pipelines and their checks 14, RAM words 32; the dense weight transform
+  // and its row tag are left out
   virtual function int unsigned class_share(int kind);
     case (kind)
-      SK_FLIP_PE_PSUM:        return 7;
+      SK_FLIP_PE_PSUM:        return 6;
       SK_FLIP_PE_PROD:        return 4;
       SK_FLIP_PE_V0:          return 3;
       SK_FLIP_PE_V:           return 4;
@@ -51,7 +52,8 @@ class sk_sparse_campaign extends sk_campaign;
       SK_FLIP_DESKEW:         return 2;
       SK_FLIP_ACC_STAGE:      return 4;
       SK_FLIP_ARRAY_CHECK:    return 2;
-      SK_FLIP_WALKER:         return 9;
+      SK_FLIP_WALKER:         return 6;
+      SK_FLIP_ROW_INDEX:      return 4;
       SK_FLIP_DECODER:        return 4;
       SK_FLIP_XFORM_IN:       return 5;
       SK_FLIP_XFORM_IN_CHECK: return 2;
@@ -73,6 +75,11 @@ class sk_sparse_campaign extends sk_campaign;
     if (kind == SK_FLIP_RAM_GUEST_V) return SK_STAGE_FILL;
     if (kind == SK_FLIP_RAM_LIST) return SK_STAGE_ACC;
     return super.stage_of(kind);
+  endfunction
+
+  virtual function bit row_index_site(string name);
+    if (find(name, ".u_wt.") >= 0) return 0;
+    return super.row_index_site(name);
   endfunction
 
   virtual function sk_flip_class_e cluster_class(string name);
@@ -151,25 +158,40 @@ class sk_sparse_campaign extends sk_campaign;
   // -------------------------------------------------------------------------
   // Pass geometry
   // -------------------------------------------------------------------------
-  // Regions as in the dense build; a sparse sub-block holds the next 4
-  // tiles of the region in Z-Morton order, with one k-group per campaign job
+  // Regions and their Z order as in the dense build. A sparse sub-block is
+  // an aligned 2x2 square of tiles (regions start on even tiles), so an
+  // edge square holds only the tiles that exist, and one k-group per
+  // campaign job
   virtual function void campaign_passes(sk_layer layer, output sk_pass_t passes[$]);
     sk_pass_t dense[$];
+    sk_pass_t pass;
     layer_passes(layer, dense);
     passes.delete();
+    pass.ntiles = 0;
     foreach (dense[d]) begin
-      for (int unsigned first = 0; first < dense[d].ntiles; first += 4) begin
-        sk_pass_t pass;
-        pass.ntiles = (dense[d].ntiles - first < 4) ? dense[d].ntiles - first : 4;
-        foreach (pass.ty[slot]) begin
-          pass.ty[slot] = (slot < pass.ntiles) ? dense[d].ty[first+slot] : 0;
-          pass.tx[slot] = (slot < pass.ntiles) ? dense[d].tx[first+slot] : 0;
+      for (int unsigned slot = 0; slot < dense[d].ntiles; slot++) begin
+        int unsigned ty = dense[d].ty[slot];
+        int unsigned tx = dense[d].tx[slot];
+        if (pass.ntiles != 0
+            && (pass.ntiles == 4 || pass.ty[0] / 2 != ty / 2 || pass.tx[0] / 2 != tx / 2
+                || pass.kb0 != dense[d].kb0)) begin
+          passes.push_back(pass);
+          pass.ntiles = 0;
         end
-        pass.kb0 = dense[d].kb0;
-        pass.nkb = dense[d].nkb;
-        passes.push_back(pass);
+        if (pass.ntiles == 0) begin
+          foreach (pass.ty[i]) begin
+            pass.ty[i] = 0;
+            pass.tx[i] = 0;
+          end
+          pass.kb0 = dense[d].kb0;
+          pass.nkb = dense[d].nkb;
+        end
+        pass.ty[pass.ntiles] = ty;
+        pass.tx[pass.ntiles] = tx;
+        pass.ntiles++;
       end
     end
+    if (pass.ntiles != 0) passes.push_back(pass);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -181,7 +203,14 @@ class sk_sparse_campaign extends sk_campaign;
     super.sample_events();
     if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
       int pass = pass_of(sk_tb_top.u_dut.vf_tile_y[11:0], sk_tb_top.u_dut.vf_tile_x[11:0]);
-      if (pass < 0 || sk_tb_top.u_dut.vf_ntiles != job_passes[pass].ntiles) fill_mismatches++;
+      if (pass < 0 || sk_tb_top.u_dut.vf_ntiles != job_passes[pass].ntiles) begin
+        if (fill_mismatches < 8)
+          sk_report::note($sformatf(
+                          "campaign: %s V fill of %0d tiles from tile (y %0d, x %0d), planned pass %0d",
+                          job.name, sk_tb_top.u_dut.vf_ntiles, sk_tb_top.u_dut.vf_tile_y[11:0],
+                          sk_tb_top.u_dut.vf_tile_x[11:0], pass));
+        fill_mismatches++;
+      end
     end
     if (sk_tb_top.u_dut.sw_valid && sk_tb_top.u_dut.sw_ready && sk_tb_top.u_dut.sw_chunk == 0) begin
       int pass = int'(acc_next);

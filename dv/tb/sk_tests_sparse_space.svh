@@ -25,12 +25,16 @@
 
   // Drops random blocks of the positions that load an array past 64 in
   // some k-group, then marks and packs the weights
-  function void sparse_fit(sk_sparse_layer layer);
+  function void sparse_fit(sk_sparse_layer layer, bit random_marks = 0);
     for (int round = 0; round < 4096; round++) begin
       int counts[$];
       int worst = 0;
       int at = -1;
-      void'(layer.mark());
+      if (random_marks) begin
+        foreach (layer.guest[m]) layer.guest[m] = layer.occ[m] & 16'($urandom);
+      end else begin
+        void'(layer.mark());
+      end
       if (!layer.array_blocks(counts)) return;
       for (int unsigned group = 0; group < layer.group_count(); group++) begin
         for (int r = 0; r < 16; r++) begin
@@ -62,7 +66,7 @@
   function sk_sparse_layer sparse_space_layer(string name, int unsigned op, int unsigned h,
                                               int unsigned w, int unsigned c, int unsigned k,
                                               int unsigned empty_pct, int unsigned full_pct,
-                                              int unsigned share_max);
+                                              int unsigned share_max, bit random_marks = 0);
     sk_sparse_layer layer = sparse_layer(name, op, h, w, c, k);
     layer.occupancy_pct = 50;
     layer.from_dense    = $urandom_range(0, 3) == 0;
@@ -76,11 +80,60 @@
     layer.build();
     if (op != 2) begin
       sparse_draw_occupancy(layer, empty_pct, full_pct, share_max);
-      sparse_fit(layer);
+      sparse_fit(layer, random_marks);
     end
     env.load(layer);
-    sk_report::note(layer.describe());
+    sk_report::note({
+                    layer.describe(), (random_marks && op != 2) ? ", then marks drawn at random" : ""
+                    });
     return layer;
+  endfunction
+
+  // Drawn over the legal space, each size on a log scale: C to 2,048 (512
+  // for 1x1), K to 4,096, H and W to 300. The sizes are halved until the
+  // layer's (tile, block) work and its 16 x C x K weights fit the budgets,
+  // which keep the run within a few minutes.
+  localparam longint unsigned SpaceWorkBudget = 6_000;
+  localparam int unsigned SpaceDrawnLayers = 6;
+  localparam longint unsigned SpaceWeightBudget = 1 << 19;
+
+  static function int unsigned draw_log(int unsigned low, int unsigned high);
+    int unsigned top = 0;
+    int unsigned octave;
+    int unsigned value;
+    while ((1 << (top + 1)) <= high) top++;
+    octave = $urandom_range(0, top);
+    value  = $urandom_range(1 << octave, (2 << octave) - 1);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function sk_sparse_layer sparse_space_draw(string name);
+    int unsigned     op = ($urandom_range(0, 3) == 0) ? 2 : $urandom_range(0, 1);
+    int unsigned     low = (op == 0) ? 3 : 1;
+    int unsigned     c = draw_log(1, (op == 2) ? 512 : 2048);
+    int unsigned     k = draw_log(1, 4096);
+    int unsigned     h = draw_log(low, 300);
+    int unsigned     w = draw_log(low, 300);
+    int unsigned     side = (op == 2) ? 4 : 2;
+    longint unsigned work;
+
+    while (16 * longint'(c) * longint'(k) > SpaceWeightBudget) begin
+      if (k > c) k = k / 2;
+      else c = c / 2;
+    end
+    forever begin
+      longint unsigned tiles = ((longint'(h) + side - 1) / side) * ((longint'(w) + side - 1) / side);
+      work = tiles * ((longint'(k) + 7) / 8) * ((longint'(c) + 7) / 8);
+      if (work <= SpaceWorkBudget) break;
+      if (h > low && (h >= w || w <= low)) h = (h / 2 < low) ? low : h / 2;
+      else if (w > low) w = (w / 2 < low) ? low : w / 2;
+      else if (k > 1) k = k / 2;
+      else c = c / 2;
+    end
+    return sparse_space_layer(name, op, h, w, c, k, $urandom_range(0, 40), $urandom_range(0, 40),
+                              $urandom_range(0, 100), $urandom_range(0, 1));
   endfunction
 
   // -------------------------------------------------------------------------
@@ -91,8 +144,10 @@
   // block at all, every block, and 1x1 layers at C = 512 and K = 4,096.
   // Occupancy is drawn per cb (empty, full or random), the marks come from
   // the balancer, and blocks are dropped where an array would pass 64 in
-  // a k-group. Exact against the model. Then one job per format error of
-  // the sparse weight stream at large C and K, each ending with
+  // a k-group. A wide layer and a deep one take marks drawn at random,
+  // which change only the timing, and the rest of the run is layers drawn
+  // over the whole space. Exact against the model. Then one job per format
+  // error of the sparse weight stream at large C and K, each ending with
   // BAD_WEIGHTS, and a 1x1 layer with C above 512, which the sparse build
   // rejects the same way.
   task sparse_space();
@@ -126,6 +181,14 @@
                                       512, $urandom_range(100, 300), 0, 0, 0));
     jobs.push_back(sparse_space_layer("conv1_k4096", 2, $urandom_range(1, 3), $urandom_range(1, 3),
                                       $urandom_range(1, 7), 4096, 0, 0, 0));
+    jobs.push_back(sparse_space_layer("wide", $urandom_range(0, 1), $urandom_range(3, 5),
+                                      $urandom_range(200, 300), $urandom_range(1, 9),
+                                      $urandom_range(1, 9), 20, 20, 100, 1));
+    jobs.push_back(sparse_space_layer("c1024_marks", 1, $urandom_range(3, 6), $urandom_range(3, 6),
+                                      $urandom_range(900, 1024), $urandom_range(9, 24), 40, 20, 60,
+                                      1));
+    for (int unsigned i = 0; i < SpaceDrawnLayers; i++)
+    jobs.push_back(sparse_space_draw($sformatf("drawn%0d", i)));
     run_jobs(jobs, 4);
 
     sparse_ring(3);
@@ -138,17 +201,31 @@
     end
   endtask
 
-  // The three stream errors in the second k-group of a deep layer
+  // The three stream errors of a deep layer, the first two in its second
+  // k-group and the third in its last stream, which alone ends past the top
+  // of the address space. Outputs of the k-groups before the failing one
+  // are either written exactly or not at all, nothing later is written, and
+  // the log, ERR_ADDR and SUSPECT keep their values.
   task sparse_space_error(int unsigned error);
     sk_sparse_layer layer;
     int             status;
-    int             codes [3] = '{5, 6, 7};
+    int             codes        [3] = '{5, 6, 7};
     int unsigned    map;
+    int unsigned    nkb;
+    int unsigned    first_k;
+    int unsigned    err_lo;
+    int unsigned    err_hi;
+    int unsigned    suspect;
+    int unsigned    written = 0;
+    int unsigned    wrong = 0;
+    int unsigned    late = 0;
     bit             ended;
 
     layer = sparse_space_layer($sformatf("format_error%0d", error), 1, 4, 4,
                                $urandom_range(1100, 2048), $urandom_range(9, 60), 60, 5, 20);
     env.write_check.remove(layer);
+    nkb = layer.group_kbs_of_layer();
+    first_k = (error == 3) ? 8 * nkb * ((layer.kb_count - 1) / nkb) : 8 * nkb;
     case (error)
       1: begin
         do map = layer.cb_count + $urandom_range(0, layer.cb_count - 1);
@@ -181,9 +258,44 @@
     sk_report::check(status == codes[error-1], $sformatf(
                      "%s: model returned %0d, expected format error %0d", layer.name, status,
                      codes[error-1]));
+    status = env.scoreboard.run_model(layer, first_k);
+    sk_report::check(status == 0, $sformatf(
+                     "%s: model of the k-groups before the failing one returned %0d", layer.name,
+                     status));
+
+    env.read(sk_reg::err_addr_lo, err_lo);
+    env.read(sk_reg::err_addr_hi, err_hi);
+    env.read(sk_reg::suspect, suspect);
     sparse_job(layer, sk_reg::result_bad_weights, ended);
+    if (!ended) return;
+
+    // outputs, against the model of the k-groups before the failing one
+    for (int unsigned y = 0; y < layer.ho; y++) begin
+      for (int unsigned x = 0; x < layer.wo; x++) begin
+        bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
+                         + 40'(longint'(x) * layer.out_pix_stride);
+        for (int unsigned kk = 0; kk < layer.k; kk++) begin
+          int unsigned index = (y * layer.wo + x) * layer.k + kk;
+          if (layer.write_count[index] == 0) continue;
+          written++;
+          if (kk >= first_k) late++;
+          else if (env.mem.read_byte(pixel + 40'(kk)) != model_out[(y*layer.wo+x)*first_k+kk])
+            wrong++;
+        end
+      end
+    end
+    sk_report::note($sformatf("%s: failing k-group starts at channel %0d, %0d output bytes written",
+                              layer.name, first_k, written));
+    sk_report::check(late == 0, $sformatf(
+                     "%s: %0d output bytes of the failing k-group or later written", layer.name,
+                     late));
+    sk_report::check(wrong == 0, $sformatf(
+                     "%s: %0d output bytes of earlier k-groups written wrong", layer.name, wrong));
     env.write_check.remove(layer);
     env.expect_reg(sk_reg::errlog_status, 0, $sformatf("%s: ERRLOG_STATUS", layer.name));
+    env.expect_reg(sk_reg::err_addr_lo, err_lo, $sformatf("%s: ERR_ADDR_LO", layer.name));
+    env.expect_reg(sk_reg::err_addr_hi, err_hi, $sformatf("%s: ERR_ADDR_HI", layer.name));
+    env.expect_reg(sk_reg::suspect, suspect, $sformatf("%s: SUSPECT", layer.name));
   endtask
 
   // -------------------------------------------------------------------------
