@@ -818,8 +818,9 @@ status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
 design, with the row index class, counted 2,000 flips in 410 jobs and 773,813
 cycles. None was missed and no job stopped, so 100.00% were corrected,
-detected or harmless, against the target of 99%. One flip was charged by
-time. The run left 80 flips in passes discarded or rerun for another flip and
+detected or harmless, against the target of 99%. No log push named a site
+other than the flipped one, and one flip was charged by time. The run left 80
+flips in passes discarded or rerun for another flip and
 80 RAM flips whose word was not read again out of the count, and 2
 corrections were seen with no flipped word read. The table gives the classes
 per site class.

@@ -206,7 +206,7 @@ class sk_sparse_campaign extends sk_campaign;
       if (pass < 0 || sk_tb_top.u_dut.vf_ntiles != job_passes[pass].ntiles) begin
         if (fill_mismatches < 8)
           sk_report::note($sformatf(
-                          "campaign: %s V fill of %0d tiles from tile (y %0d, x %0d), planned pass %0d",
+                          "campaign: %s V fill of %0d tiles from tile (y %0d, x %0d), pass %0d",
                           job.name, sk_tb_top.u_dut.vf_ntiles, sk_tb_top.u_dut.vf_tile_y[11:0],
                           sk_tb_top.u_dut.vf_tile_x[11:0], pass));
         fill_mismatches++;

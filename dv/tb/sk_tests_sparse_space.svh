@@ -83,9 +83,9 @@
       sparse_fit(layer, random_marks);
     end
     env.load(layer);
-    sk_report::note({
-                    layer.describe(), (random_marks && op != 2) ? ", then marks drawn at random" : ""
-                    });
+    if (random_marks && op != 2)
+      sk_report::note({layer.describe(), ", then marks drawn at random"});
+    else sk_report::note(layer.describe());
     return layer;
   endfunction
 
@@ -124,8 +124,9 @@
       else c = c / 2;
     end
     forever begin
-      longint unsigned tiles = ((longint'(h) + side - 1) / side) * ((longint'(w) + side - 1) / side);
-      work = tiles * ((longint'(k) + 7) / 8) * ((longint'(c) + 7) / 8);
+      longint unsigned rows = (longint'(h) + side - 1) / side;
+      longint unsigned columns = (longint'(w) + side - 1) / side;
+      work = rows * columns * ((longint'(k) + 7) / 8) * ((longint'(c) + 7) / 8);
       if (work <= SpaceWorkBudget) break;
       if (h > low && (h >= w || w <= low)) h = (h / 2 < low) ? low : h / 2;
       else if (w > low) w = (w / 2 < low) ? low : w / 2;
