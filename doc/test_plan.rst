@@ -1241,10 +1241,30 @@ because a guest block of position p runs on array p + 1. The dense weight
 transform and its row tag are left out, because they run only in the 1x1
 jobs.
 
-sparse_campaign, sparse_recovery_cost and the sparse tests added with them
-(sparse_head_group to sparse_conv1_limits in section 2.7) have been checked by
-Verilator lint on both builds but not yet run, so no figure is given for them
-and each stands in the known issues until it has run.
+The first run of ``sparse_campaign`` (seed chanterelle) that reached its
+flips counted 500 flips in 67 jobs and 118,248 cycles: 143 corrected, 199
+detected and recovered, 1 detected and stopped, 157 harmless and none missed,
+so 100.00% against the target of 99%. It left 44 flips in passes rerun or
+discarded for another flip and 29 RAM flips whose word was not read again out
+of the count. The run still failed, on the campaign's own plan check (284 V
+fills named tiles outside the plan), because the campaign then grouped the
+next 4 tiles of a region into a pass where the block takes aligned 2x2
+squares. That testbench fault is fixed as described above, and the run with
+the fix and the row index class has not been made yet, so sparse_campaign
+stays in the known issues. The stopped flip was one in the sparse decoder's
+table counts during a k-group load. Every attempt of the pass then failed its
+update count, so the job stopped with FAULT (known issue
+sparse_decoder_flip_stop).
+
+``sparse_recovery_cost`` (seed morel) measured 309, 181, 61, 1,911 and 253
+added cycles for the V fill, accumulate and drain transients and the weight
+bank and block list double errors, against a bound of 296. It fails for the V
+fill and the weight bank, as listed in the known issues. ``sparse_space``
+passed on both seeds with ten drawn layers and the earlier format-error
+checks (570 s and 405 s). The six drawn layers and the full format-error
+checks of section 2.7 have been checked by Verilator lint but not run yet.
+The other sparse tests added with them (sparse_head_group to
+sparse_conv1_limits in section 2.7) were not run for these figures.
 
 Every campaign (fault_campaign, conv1_campaign and sparse_campaign) prints
 per class the drawn flips that were not counted and why: not fired (the aim
