@@ -1241,20 +1241,55 @@ because a guest block of position p runs on array p + 1. The dense weight
 transform and its row tag are left out, because they run only in the 1x1
 jobs.
 
-The first run of ``sparse_campaign`` (seed chanterelle) that reached its
-flips counted 500 flips in 67 jobs and 118,248 cycles: 143 corrected, 199
-detected and recovered, 1 detected and stopped, 157 harmless and none missed,
-so 100.00% against the target of 99%. It left 44 flips in passes rerun or
-discarded for another flip and 29 RAM flips whose word was not read again out
-of the count. The run still failed, on the campaign's own plan check (284 V
-fills named tiles outside the plan), because the campaign then grouped the
-next 4 tiles of a region into a pass where the block takes aligned 2x2
-squares. That testbench fault is fixed as described above, and the run with
-the fix and the row index class has not been made yet, so sparse_campaign
-stays in the known issues. The stopped flip was one in the sparse decoder's
-table counts during a k-group load. Every attempt of the pass then failed its
-update count, so the job stopped with FAULT (known issue
-sparse_decoder_flip_stop).
+One run of ``make test`` (``sparse_campaign``, seed chanterelle) on the
+present design counted 500 flips in 52 jobs and 100,650 cycles. None was
+missed and no job stopped, so 100.00% were corrected, detected or harmless,
+against the target of 99%. No log push named a site other than the flipped
+one, and no flip was charged by time. The run left 10 flips in passes rerun
+for another flip and 35 RAM flips whose word was not read again out of the
+count. The table gives the classes.
+
+==========================  =====  =========  =========  =======  ========  ======
+Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
+==========================  =====  =========  =========  =======  ========  ======
+PE partial sum                 27          0         16        0        11       0
+PE product                     20          0         13        0         7       0
+PE V, column 0                 13          0         13        0         0       0
+PE V, columns 1-8              24          0         13        0        11       0
+PE active weight               12          0          8        0         4       0
+PE shadow weight               11          0          4        0         7       0
+PE valid and swap               6          0          1        0         5       0
+Checksum column                20          0         12        0         8       0
+Skew and weight delay          19          0         10        0         9       0
+Deskew                         16          0          1        0        15       0
+Accumulate stage               25          0         10        0        15       0
+Array checks                    9          0          9        0         0       0
+Input transform                27          0         15        0        12       0
+Input sum check                10          0          6        0         4       0
+Output transform               31          0          7        0        24       0
+Output checks                  13          0          1        0        12       0
+List walkers                   27          0          4        0        23       0
+Sparse decoder                  5          0          0        0         5       0
+Row index and parity           12          0         11        0         1       0
+Activation RAM                 20         19          0        0         1       0
+V RAM, home                    12         10          0        0         2       0
+V RAM, guest                   22          8          0        0        14       0
+Weight bank RAM                39         39          0        0         0       0
+Block list RAM                 37         36          1        0         0       0
+Accumulator RAM                31         31          0        0         0       0
+Staging RAM                    12         12          0        0         0       0
+Total                         500        155        155        0       190       0
+==========================  =====  =========  =========  =======  ========  ======
+
+An earlier run on the same design, before the campaign planned aligned 2x2
+squares, grouped the next 4 tiles of a region into a pass and failed its own
+plan check (284 V fills outside the plan), with 500 flips and none missed.
+One of its flips, in the sparse decoder's table counts during a k-group load,
+failed the update count of every attempt of its pass, so the job stopped with
+FAULT (known issue sparse_decoder_flip_stop). A home or guest V flip counts as
+harmless when its word was read only for the other codeword, and two bank or
+list flips of one job can meet in one word (known issues
+sparse_campaign_v_word and sparse_campaign_same_word).
 
 ``sparse_recovery_cost`` (seed morel) measured 309, 181, 61, 1,911 and 253
 added cycles for the V fill, accumulate and drain transients and the weight

@@ -78,7 +78,7 @@ Measured results are filled in by the runs named beside them.
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (83 corrected, 176 detected and recovered, 41 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 100.00% (143 corrected, 199 detected and recovered, 1 detected and stopped, 157 harmless, none missed), on a run that failed its own pass plan check (known issue sparse_campaign) | `make test` (`sparse_campaign`) |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 100.00% (155 corrected, 155 detected and recovered, 190 harmless, none stopped or missed) | `make test` (`sparse_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
 The sparse figure was 0.501 before the pass gap was removed and the decoder
