@@ -1295,9 +1295,11 @@ sparse_campaign_v_word and sparse_campaign_same_word).
 added cycles for the V fill, accumulate and drain transients and the weight
 bank and block list double errors, against a bound of 296. It fails for the V
 fill and the weight bank, as listed in the known issues. ``sparse_space``
-passed on both seeds with ten drawn layers and the earlier format-error
-checks (570 s and 405 s). The six drawn layers and the full format-error
-checks of section 2.7 have been checked by Verilator lint but not run yet.
+passes on both seeds (stinkhorn and earthstar, 203 s and 230 s of wall time
+on a loaded machine), with its six drawn layers and the format-error checks
+of section 2.7. In those runs the first two errors left the 8 channels of
+k-group 0 written exactly and the third left 16 and 48 channels of the
+k-groups before the failing stream.
 The other sparse tests added with them (sparse_head_group to
 sparse_conv1_limits in section 2.7) were not run for these figures.
 
