@@ -305,7 +305,8 @@ module sk_seq_formal (
   // DMA read clients
   // =========================================================================
   // One command at a time, answered in order. A stop abandons both clients;
-  // their reads drain (read_drained) and nothing abandoned is answered.
+  // their reads drain (read_drained) and nothing abandoned is answered. The
+  // units' clear after a job abandons every client, as a timeout does.
   logic af_owed;
   logic wf_owed;
   logic read_tail;
@@ -315,7 +316,8 @@ module sk_seq_formal (
   wire af_hs = af_valid & af_ready;
   wire wf_hs = wf_valid & wf_ready;
   wire wo_hs = wo_valid & wo_ready;
-  wire abandon_rd = dma_stop | bus_timeout;
+  wire unit_clear = u_seq.unit_clear;
+  wire abandon_rd = dma_stop | bus_timeout | unit_clear;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -348,7 +350,7 @@ module sk_seq_formal (
   // The next write-out is taken after the read of the previous one; the
   // retirements follow in order. A timeout abandons the write client.
   always_ff @(posedge clk) begin
-    if (rst | bus_timeout) begin
+    if (rst | bus_timeout | unit_clear) begin
       wo_owed     <= 1'b0;
       retire_owed <= 5'd0;
     end else begin
@@ -360,8 +362,8 @@ module sk_seq_formal (
 
   always_comb begin
     assume (~wo_ready | ~wo_owed);
-    assume (~wo_read_done | (wo_owed & ~bus_timeout));
-    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout));
+    assume (~wo_read_done | (wo_owed & ~bus_timeout & ~unit_clear));
+    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout & ~unit_clear));
   end
 
   // Idle only with nothing owed and no read in flight; a bus error or a
@@ -384,7 +386,7 @@ module sk_seq_formal (
   wire  dr_hs = dr_valid & dr_ready;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst | unit_clear) begin
       vf_owed <= 1'b0;
       dr_owed <= 1'b0;
     end else begin
@@ -393,6 +395,17 @@ module sk_seq_formal (
       if (dr_hs) dr_owed <= 1'b1;
       else if (dr_done) dr_owed <= 1'b0;
     end
+  end
+
+  // The transform, the output unit and the write client hold their ready
+  // low from the cycle after a clear, and a cleared output unit sends no
+  // done
+  logic clear_q;
+
+  always_ff @(posedge clk) clear_q <= rst | unit_clear;
+
+  always_comb begin
+    assume (~clear_q | (~vf_ready & ~dr_ready & ~wo_ready & ~dr_done));
   end
 
   always_comb begin
@@ -524,8 +537,17 @@ module sk_seq_formal (
       assert (used_commit <= used_vf);
       assert (used_vf <= used_walk);
       assert (wo_waiting <= 5'd2);
-      assert ((p_wo - p_wo_rd) <= 5'd1);
+      assert ((p_wo - p_wo_rd) <= ((seq_state == 3'd0) ? 5'd2 : 5'd1));
       assert (u_seq.state_reg <= 3'd5);
+    end
+  end
+
+  // A job is open from its accept until it ends, and a new job is offered
+  // only while idle
+  always_comb begin
+    if (~rst) begin
+      assert (u_seq.job_open_reg == ((seq_state != 3'd0) & (seq_state != 3'd4)));
+      assert (~u_seq.job_ready_reg | (seq_state == 3'd0));
     end
   end
 
@@ -557,8 +579,8 @@ module sk_seq_formal (
       assert ((p_vf - p_vf_chk) == vf_last_open);
       assert (used_dr <= used_vf_chk);
       assert (~dr_valid_q | (used_dr < used_vf_chk));
-      assert (vf_inflight <= 2'd1);
-      assert ((vf_inflight == 2'd0) | vf_owed);
+      assert ((vf_inflight <= 2'd1) | (seq_state == 3'd0));
+      assert ((vf_inflight == 2'd0) | vf_owed | (seq_state == 3'd0));
       assert (~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
     end
   end
@@ -579,14 +601,17 @@ module sk_seq_formal (
     if (~rst) begin
       assert (~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
       assert (~dr_busy_q | u_seq.u_order_chk.drain_owed);
+    end
+    if (~rst & (seq_state != 3'd0)) begin
       assert (~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
       assert (~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
     end
   end
 
-  // No pass is in flight before a job runs
+  // No pass is in flight when a job starts. A job stopped by the stall
+  // bound can leave a V fill, drain or write-out open until the next job.
   always_comb begin
-    if (~rst & ((seq_state == 3'd0) | (seq_state == 3'd1))) begin
+    if (~rst & (seq_state == 3'd1)) begin
       assert (~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
       assert (~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
     end
@@ -596,17 +621,25 @@ module sk_seq_formal (
     end
   end
 
-  // Harness bookkeeping follows the pointers until a timeout abandons the
-  // write client
+  // Harness bookkeeping follows the pointers while a job is open and until
+  // a timeout abandons the write client. The units' clear in the idle state
+  // abandons every client, and the pointers restart at the next job.
   logic abandoned;
 
   always_ff @(posedge clk) begin
     if (rst | u_seq.job_accept) abandoned <= 1'b0;
-    else if (bus_timeout) abandoned <= 1'b1;
+    else if (u_seq.timeout) abandoned <= 1'b1;
   end
+
+  wire tracked = ~abandoned & (seq_state != 3'd0);
 
   always_comb begin
     if (~rst) begin
+      assert (~u_seq.job_ready_reg | unit_clear);
+      assert ((seq_state != 3'd4) | abandoned);
+      assert (~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
+    end
+    if (~rst & (seq_state != 3'd0)) begin
       assert (~wo_owed | (p_wo != p_wo_rd));
       assert (retire_owed <= {1'b0, p_wo_rd - p_retire});
     end
@@ -621,7 +654,7 @@ module sk_seq_formal (
   end
 
   always_comb begin
-    if (~rst & ~abandoned) begin
+    if (~rst & tracked) begin
       assert ((p_dr - p_wo_rd) <= 5'd2);
       assert (~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
       assert (wo_owed == (p_wo != p_wo_rd));
