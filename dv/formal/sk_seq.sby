@@ -8,9 +8,11 @@ retry cut_walk cut_fill cut_log cut_quiet bounded bounded_32
 reach_third cut_walk cut_fill cut_log cut_quiet cover
 third cut_walk cut_fill cut_log plain induction
 rerun cut_walk cut_fill cut_log plain bounded bounded_40
-once cut_fill cut_log plain bounded bounded_48
+once cut_walk cut_fill cut_log once_invariants once_induction
 stop cut_walk cut_fill plain reach
 pipeline cut_walk cut_fill cut_log invariants pipe_induction
+walk cut_state walk_only bounded bounded_32
+walk_end cut_state walk_cover cover_32
 
 [options]
 ~bounded: mode prove
@@ -20,20 +22,28 @@ bounded_40: depth 40
 bounded_48: depth 48
 bounded_32: depth 32
 cover: depth 32
+cover_32: mode cover
+cover_32: depth 32
 induction: depth 8
 pipe_induction: depth 4
+once_induction: depth 2
 timeout 2400
 
 [engines]
 reach: abc pdr
 induction: smtbmc yices
 pipe_induction: smtbmc yices
+once_induction: smtbmc bitwuzla
 bounded: abc bmc3
 cover: smtbmc yices
+cover_32: smtbmc yices
 
 [script]
 plain: read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+walk_only: read_slang -D FORMAL -D WALK_ONLY +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+once_invariants: read_slang -D FORMAL -D INDUCTION -D INVARIANTS_GIVEN -D ONCE_INDUCTION -D SK_FORMAL_WALK_GIVEN +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 invariants: read_slang -D FORMAL -D INDUCTION +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
+walk_cover: read_slang -D FORMAL -D WALK_ONLY -D WALK_COVER +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 cut_quiet: read_slang -D FORMAL -D QUIET_CUT +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 prep -top sk_seq_formal
 
@@ -45,6 +55,7 @@ cut_walk: cutpoint w:u_seq.push_valid w:u_seq.push_ty0 w:u_seq.push_tx0 w:u_seq.
 cut_fill: cutpoint w:u_seq.act_done_seq w:u_seq.wt_done_seq w:u_seq.regions_done w:u_seq.af_valid w:u_seq.wf_valid
 cut_log: cutpoint w:u_seq.log_pending
 cut_quiet: cutpoint w:u_seq.quiet
+cut_state: cutpoint w:u_seq.state_next
 
 # Out-of-range part selects read as x; they are free values in the proof
 techmap t:$shiftx
@@ -53,10 +64,12 @@ opt_clean
 
 order:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d */u_seq.u_order_chk.p_commit_clean %d
 fields: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_order %d
-once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_tile_once %d */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
+once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_tile_once %d
 retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d
 retry:  chformal -cover -remove
 reach_third: chformal -assert -remove
+walk:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
+walk_end: chformal -assert -remove
 third:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_third_stops %d
 rerun:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_no_rerun %d
 pipeline: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_wo_committed %d */u_seq.u_order_chk.p_wait_bound %d */u_seq.u_order_chk.p_commit_clean %d */u_seq.u_order_chk.p_wo_order %d */u_seq.u_order_chk.p_no_rerun %d */u_seq.u_order_chk.p_retry_bound %d

@@ -281,6 +281,49 @@ module sk_seq_formal (
     assume (~u_seq.push_valid | u_seq.go);
   end
 
+`ifdef WALK_ONLY
+  // =========================================================================
+  // Job states of the walk proof
+  // =========================================================================
+  // The walk proof cuts the next job state free and drops the neighbours'
+  // rules, which leaves the walk and the layer setup. A job starts only
+  // after its accept and once its setup is ready, and only a job accept
+  // leaves the idle state for setup.
+  wire [2:0] walk_state = u_seq.state_reg;
+  wire [2:0] walk_state_next = u_seq.state_next;
+
+  logic [5:0] legal_next;
+
+  always_comb begin
+    case (walk_state)
+      3'd0: legal_next = u_seq.job_accept ? 6'b000010 : 6'b001001;
+      3'd1: legal_next = u_seq.cfg_ready ? 6'b011110 : 6'b011010;
+      3'd2: legal_next = 6'b111101;
+      3'd3: legal_next = 6'b011001;
+      3'd4: legal_next = 6'b010001;
+      3'd5: legal_next = 6'b111100;
+      default: legal_next = 6'b000000;
+    endcase
+    assume ((walk_state_next <= 3'd5) & legal_next[walk_state_next]);
+  end
+
+  // The registers halt the queue after a stop, and a job that ends OK runs
+  // longer than its setup, so no job is offered within the setup time of
+  // the one before. The setup's ready is a delayed copy of the accept, and
+  // a job accepted sooner would start on the ready of the one before.
+  logic [3:0] accept_age;
+
+  always_ff @(posedge clk) begin
+    if (rst) accept_age <= 4'd15;
+    else if (u_seq.job_accept) accept_age <= 4'd0;
+    else if (accept_age != 4'd15) accept_age <= accept_age + 1'b1;
+  end
+
+  always_comb begin
+    assume (~job_valid | (accept_age >= 4'd8));
+  end
+`endif
+
   // =========================================================================
   // Descriptor of a small checked layer
   // =========================================================================
@@ -337,12 +380,14 @@ module sk_seq_formal (
     end
   end
 
+`ifndef WALK_ONLY
   always_comb begin
     assume (~af_ready | (~af_owed & ~dma_stop));
     assume (~wf_ready | (~wf_owed & ~dma_stop));
     assume (~af_done | (af_owed & ~abandon_rd));
     assume (~wf_done | (wf_owed & ~abandon_rd));
   end
+`endif
 
   // =========================================================================
   // DMA write client
@@ -360,21 +405,25 @@ module sk_seq_formal (
     end
   end
 
+`ifndef WALK_ONLY
   always_comb begin
     assume (~wo_ready | ~wo_owed);
     assume (~wo_read_done | (wo_owed & ~bus_timeout & ~unit_clear));
     assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout & ~unit_clear));
   end
+`endif
 
   // Idle only with nothing owed and no read in flight; a bus error or a
   // timeout needs a transaction in flight
   wire dma_busy = af_owed | wf_owed | read_tail | wo_owed | (retire_owed != 5'd0);
 
+`ifndef WALK_ONLY
   always_comb begin
     assume (~dma_idle | ~dma_busy);
     assume (~bus_err_valid | dma_busy);
     assume (~bus_timeout | dma_busy);
   end
+`endif
 
   // =========================================================================
   // Transform and output unit
@@ -404,10 +453,13 @@ module sk_seq_formal (
 
   always_ff @(posedge clk) clear_q <= rst | unit_clear;
 
+`ifndef WALK_ONLY
   always_comb begin
     assume (~clear_q | (~vf_ready & ~dr_ready & ~wo_ready & ~dr_done));
   end
+`endif
 
+`ifndef WALK_ONLY
   always_comb begin
     assume (~vf_ready | ~vf_owed);
     assume (~vf_done | vf_owed);
@@ -416,6 +468,7 @@ module sk_seq_formal (
     assume (~dr_done | dr_owed);
     assume (~out_err_valid | (dr_owed & ~dr_done));
   end
+`endif
 
   // =========================================================================
   // Cluster
@@ -446,6 +499,7 @@ module sk_seq_formal (
   wire [4:0] err_pass_off = {1'b0, cl_err_pass} - ring_commit;
   wire [4:0] acc_pass_off = {1'b0, cl_acc_pass} - ring_commit;
 
+`ifndef WALK_ONLY
   always_comb begin
     assume ((cl_latency >= 5'd1) & (cl_latency <= 5'(CL_LAT_MAX)));
     assume (~cl_err_valid | (err_pass_off[3:0] < ring_ahead[3:0]) | (ring_ahead == 5'd16));
@@ -454,6 +508,7 @@ module sk_seq_formal (
     assume (cl_pass_done == last_pipe[cl_latency-5'd1]);
     assume (~cl_err_valid | (cl_age <= {1'b0, cl_latency} + 6'(CL_ERR_LAG)));
   end
+`endif
 
   wire cl_drained = (last_pipe == '0) & (cl_age > {1'b0, cl_latency} + 6'(CL_ERR_LAG));
 
@@ -493,13 +548,42 @@ module sk_seq_formal (
   end
 `endif
 
+`ifdef WALK_COVER
+  // =========================================================================
+  // End of the walk
+  // =========================================================================
+  // The largest layer of the proof, pad 1 and 18x18 with two k-groups,
+  // ends its walk within the depth of the walk task
+  wire largest_layer = (u_seq.cfg_pad == 1'b1) & (u_seq.cfg_h == SK_DIM_W'(H_MAX)) &
+      (u_seq.cfg_w == SK_DIM_W'(W_MAX)) & (u_seq.cfg_k == SK_K_W'(K_MAX));
+
+  logic [5:0] walk_pushes;
+
+  always_ff @(posedge clk) begin
+    if (rst | u_seq.job_accept) walk_pushes <= 6'd0;
+    else if (u_seq.push_valid & u_seq.push_ready) walk_pushes <= walk_pushes + 1'b1;
+  end
+
+  always_comb begin
+    cover (~rst & (u_seq.state_reg == 3'd2) & u_seq.walk_done & largest_layer &
+           (walk_pushes != 6'd0));
+    cover (~rst & (u_seq.state_reg == 3'd2) & u_seq.walk_done & (walk_pushes >= 6'd4));
+  end
+`endif
+
 `ifdef INDUCTION
   // =========================================================================
   // Strengthening invariants
   // =========================================================================
   // Relations between the pass pointers, the checker's records and the
   // sequencer's command registers, asserted for the induction of the
-  // pipeline task.
+  // pipeline task. A task that reads them as proved takes them as
+  // assumptions instead.
+`ifdef INVARIANTS_GIVEN
+`define SK_INVARIANT assume
+`else
+`define SK_INVARIANT assert
+`endif
   wire [4:0] p_walk = u_seq.u_pass.walk_ptr_reg;
   wire [4:0] p_commit = u_seq.u_pass.commit_ptr_reg;
   wire [4:0] p_retire = u_seq.u_pass.retire_ptr_reg;
@@ -529,16 +613,16 @@ module sk_seq_formal (
   // Pointer order: retire, write read, write, commit, drain, walk
   always_comb begin
     if (~rst) begin
-      assert (used_walk <= 5'd16);
-      assert (used_wo_rd <= used_wo);
-      assert (used_wo <= used_commit);
-      assert (used_commit <= used_dr);
-      assert (used_dr <= used_walk);
-      assert (used_commit <= used_vf);
-      assert (used_vf <= used_walk);
-      assert (wo_waiting <= 5'd2);
-      assert ((p_wo - p_wo_rd) <= ((seq_state == 3'd0) ? 5'd2 : 5'd1));
-      assert (u_seq.state_reg <= 3'd5);
+      `SK_INVARIANT (used_walk <= 5'd16);
+      `SK_INVARIANT (used_wo_rd <= used_wo);
+      `SK_INVARIANT (used_wo <= used_commit);
+      `SK_INVARIANT (used_commit <= used_dr);
+      `SK_INVARIANT (used_dr <= used_walk);
+      `SK_INVARIANT (used_commit <= used_vf);
+      `SK_INVARIANT (used_vf <= used_walk);
+      `SK_INVARIANT (wo_waiting <= 5'd2);
+      `SK_INVARIANT ((p_wo - p_wo_rd) <= ((seq_state == 3'd0) ? 5'd2 : 5'd1));
+      `SK_INVARIANT (u_seq.state_reg <= 3'd5);
     end
   end
 
@@ -546,8 +630,8 @@ module sk_seq_formal (
   // only while idle
   always_comb begin
     if (~rst) begin
-      assert (u_seq.job_open_reg == ((seq_state != 3'd0) & (seq_state != 3'd4)));
-      assert (~u_seq.job_ready_reg | (seq_state == 3'd0));
+      `SK_INVARIANT (u_seq.job_open_reg == ((seq_state != 3'd0) & (seq_state != 3'd4)));
+      `SK_INVARIANT (~u_seq.job_ready_reg | (seq_state == 3'd0));
     end
   end
 
@@ -558,9 +642,9 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      assert (retry_state <= 4'd8);
-      assert ((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
-      assert ((retry_state <= 4'd1) | (~dr_busy_q & ~dr_valid_q));
+      `SK_INVARIANT (retry_state <= 4'd8);
+      `SK_INVARIANT ((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
+      `SK_INVARIANT ((retry_state <= 4'd1) | (~dr_busy_q & ~dr_valid_q));
     end
   end
 
@@ -573,15 +657,15 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      assert (vf_inflight <= 2'd2);
-      assert (used_commit <= used_vf_chk);
-      assert (used_vf_chk <= used_vf);
-      assert ((p_vf - p_vf_chk) == vf_last_open);
-      assert (used_dr <= used_vf_chk);
-      assert (~dr_valid_q | (used_dr < used_vf_chk));
-      assert ((vf_inflight <= 2'd1) | (seq_state == 3'd0));
-      assert ((vf_inflight == 2'd0) | vf_owed | (seq_state == 3'd0));
-      assert (~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
+      `SK_INVARIANT (vf_inflight <= 2'd2);
+      `SK_INVARIANT (used_commit <= used_vf_chk);
+      `SK_INVARIANT (used_vf_chk <= used_vf);
+      `SK_INVARIANT ((p_vf - p_vf_chk) == vf_last_open);
+      `SK_INVARIANT (used_dr <= used_vf_chk);
+      `SK_INVARIANT (~dr_valid_q | (used_dr < used_vf_chk));
+      `SK_INVARIANT ((vf_inflight <= 2'd1) | (seq_state == 3'd0));
+      `SK_INVARIANT ((vf_inflight == 2'd0) | vf_owed | (seq_state == 3'd0));
+      `SK_INVARIANT (~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
     end
   end
 
@@ -591,7 +675,7 @@ module sk_seq_formal (
     wire [4:0] offset = {1'b0, 4'(n)} - {1'b0, commit_slot_q};
     wire live = (offset[3:0] < (p_walk - p_commit)) | ((p_walk - p_commit) == 5'd16);
     always_comb begin
-      if (~rst & u_seq.running & live) assert (u_seq.u_pass.ring_fails[n] <= 2'd2);
+      if (~rst & u_seq.running & live) `SK_INVARIANT (u_seq.u_pass.ring_fails[n] <= 2'd2);
     end
   end
 
@@ -599,12 +683,12 @@ module sk_seq_formal (
   // committing
   always_comb begin
     if (~rst) begin
-      assert (~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
-      assert (~dr_busy_q | u_seq.u_order_chk.drain_owed);
+      `SK_INVARIANT (~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
+      `SK_INVARIANT (~dr_busy_q | u_seq.u_order_chk.drain_owed);
     end
     if (~rst & (seq_state != 3'd0)) begin
-      assert (~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
-      assert (~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
+      `SK_INVARIANT (~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
+      `SK_INVARIANT (~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
     end
   end
 
@@ -612,12 +696,12 @@ module sk_seq_formal (
   // bound can leave a V fill, drain or write-out open until the next job.
   always_comb begin
     if (~rst & (seq_state == 3'd1)) begin
-      assert (~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
-      assert (~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
+      `SK_INVARIANT (~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
+      `SK_INVARIANT (~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
     end
     if (~rst & (seq_state == 3'd1)) begin
-      assert ((p_walk == 5'd0) & (p_commit == 5'd0) & (p_retire == 5'd0) & (p_wo == 5'd0));
-      assert ((p_wo_rd == 5'd0) & (p_dr == 5'd0) & (p_vf == 5'd0) & (p_vf_chk == 5'd0));
+      `SK_INVARIANT ((p_walk == 5'd0) & (p_commit == 5'd0) & (p_retire == 5'd0) & (p_wo == 5'd0));
+      `SK_INVARIANT ((p_wo_rd == 5'd0) & (p_dr == 5'd0) & (p_vf == 5'd0) & (p_vf_chk == 5'd0));
     end
   end
 
@@ -635,32 +719,32 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      assert (~u_seq.job_ready_reg | unit_clear);
-      assert ((seq_state != 3'd4) | abandoned);
-      assert (~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
+      `SK_INVARIANT (~u_seq.job_ready_reg | unit_clear);
+      `SK_INVARIANT ((seq_state != 3'd4) | abandoned);
+      `SK_INVARIANT (~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
     end
     if (~rst & (seq_state != 3'd0)) begin
-      assert (~wo_owed | (p_wo != p_wo_rd));
-      assert (retire_owed <= {1'b0, p_wo_rd - p_retire});
+      `SK_INVARIANT (~wo_owed | (p_wo != p_wo_rd));
+      `SK_INVARIANT (retire_owed <= {1'b0, p_wo_rd - p_retire});
     end
   end
 
   always_comb begin
     if (~rst & abandoned) begin
-      assert ((seq_state == 3'd4) | (seq_state == 3'd0));
-      assert (~wo_valid_q);
-      assert ((retire_owed == 5'd0) & ~wo_owed);
+      `SK_INVARIANT ((seq_state == 3'd4) | (seq_state == 3'd0));
+      `SK_INVARIANT (~wo_valid_q);
+      `SK_INVARIANT ((retire_owed == 5'd0) & ~wo_owed);
     end
   end
 
   always_comb begin
     if (~rst & tracked) begin
-      assert ((p_dr - p_wo_rd) <= 5'd2);
-      assert (~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
-      assert (wo_owed == (p_wo != p_wo_rd));
-      assert (retire_owed == {1'b0, p_wo_rd - p_retire});
-      assert (dr_owed | ~dr_busy_q);
-      assert (~dr_owed | ~dr_valid_q | ~dr_busy_q);
+      `SK_INVARIANT ((p_dr - p_wo_rd) <= 5'd2);
+      `SK_INVARIANT (~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
+      `SK_INVARIANT (wo_owed == (p_wo != p_wo_rd));
+      `SK_INVARIANT (retire_owed == {1'b0, p_wo_rd - p_retire});
+      `SK_INVARIANT (dr_owed | ~dr_busy_q);
+      `SK_INVARIANT (~dr_owed | ~dr_valid_q | ~dr_busy_q);
     end
   end
 
@@ -669,20 +753,20 @@ module sk_seq_formal (
   // sequencer is not running.
   always_comb begin
     if (~rst) begin
-      assert (~dr_busy_q | ((p_dr - 5'd1) == p_commit));
-      assert (~dr_busy_q | (dr_pass_q == commit_slot_q));
-      assert (~dr_valid_q | (p_dr == p_commit));
-      assert (~dr_busy_q | ~dr_valid_q);
-      assert (dr_busy_q | dr_valid_q | (p_dr == p_commit) | ~seq_run);
+      `SK_INVARIANT (~dr_busy_q | ((p_dr - 5'd1) == p_commit));
+      `SK_INVARIANT (~dr_busy_q | (dr_pass_q == commit_slot_q));
+      `SK_INVARIANT (~dr_valid_q | (p_dr == p_commit));
+      `SK_INVARIANT (~dr_busy_q | ~dr_valid_q);
+      `SK_INVARIANT (dr_busy_q | dr_valid_q | (p_dr == p_commit) | ~seq_run);
     end
   end
 
   // Checker records match the ring
   always_comb begin
     if (~rst) begin
-      assert (u_seq.u_order_chk.wait_count == wo_waiting[1:0]);
-      assert (u_seq.u_order_chk.wait_wr == p_commit[0]);
-      assert (u_seq.u_order_chk.wait_rd == p_wo[0]);
+      `SK_INVARIANT (u_seq.u_order_chk.wait_count == wo_waiting[1:0]);
+      `SK_INVARIANT (u_seq.u_order_chk.wait_wr == p_commit[0]);
+      `SK_INVARIANT (u_seq.u_order_chk.wait_rd == p_wo[0]);
     end
   end
 
@@ -691,35 +775,90 @@ module sk_seq_formal (
     wire [3:0] pass_slot = pass_index[3:0];
     always_comb begin
       if (~rst & (5'(k) < wo_waiting)) begin
-        assert (u_seq.u_order_chk.wait_half[pass_index[0]] == pass_index[0]);
-        assert (u_seq.u_order_chk.wait_ntiles[pass_index[0]] == u_seq.u_pass.ring_ntiles[pass_slot]);
-        assert (u_seq.u_order_chk.wait_kb0[pass_index[0]] == u_seq.u_pass.ring_kb0[pass_slot]);
-        assert (u_seq.u_order_chk.wait_nkb[pass_index[0]] == u_seq.u_pass.ring_nkb[pass_slot]);
+        `SK_INVARIANT (u_seq.u_order_chk.wait_half[pass_index[0]] == pass_index[0]);
+        `SK_INVARIANT (u_seq.u_order_chk.wait_ntiles[pass_index[0]] == u_seq.u_pass.ring_ntiles[pass_slot]);
+        `SK_INVARIANT (u_seq.u_order_chk.wait_kb0[pass_index[0]] == u_seq.u_pass.ring_kb0[pass_slot]);
+        `SK_INVARIANT (u_seq.u_order_chk.wait_nkb[pass_index[0]] == u_seq.u_pass.ring_nkb[pass_slot]);
       end
     end
   end
 
   always_comb begin
     if (~rst & dr_busy_q) begin
-      assert (u_seq.u_order_chk.drain_half == dr_pass_q[0]);
-      assert (u_seq.u_order_chk.drain_ntiles == u_seq.u_pass.ring_ntiles[dr_pass_q]);
-      assert (u_seq.u_order_chk.drain_kb0 == u_seq.u_pass.ring_kb0[dr_pass_q]);
-      assert (u_seq.u_order_chk.drain_nkb == u_seq.u_pass.ring_nkb[dr_pass_q]);
+      `SK_INVARIANT (u_seq.u_order_chk.drain_half == dr_pass_q[0]);
+      `SK_INVARIANT (u_seq.u_order_chk.drain_ntiles == u_seq.u_pass.ring_ntiles[dr_pass_q]);
+      `SK_INVARIANT (u_seq.u_order_chk.drain_kb0 == u_seq.u_pass.ring_kb0[dr_pass_q]);
+      `SK_INVARIANT (u_seq.u_order_chk.drain_nkb == u_seq.u_pass.ring_nkb[dr_pass_q]);
     end
     if (~rst & dr_valid_q) begin
-      assert (u_seq.u_pass.dr_half_reg == p_dr[0]);
-      assert (u_seq.u_pass.dr_ntiles_reg == u_seq.u_pass.ring_ntiles[dr_slot_q]);
-      assert (u_seq.u_pass.dr_kb0_reg == u_seq.u_pass.ring_kb0[dr_slot_q]);
-      assert (u_seq.u_pass.dr_nkb_reg == u_seq.u_pass.ring_nkb[dr_slot_q]);
+      `SK_INVARIANT (u_seq.u_pass.dr_half_reg == p_dr[0]);
+      `SK_INVARIANT (u_seq.u_pass.dr_ntiles_reg == u_seq.u_pass.ring_ntiles[dr_slot_q]);
+      `SK_INVARIANT (u_seq.u_pass.dr_kb0_reg == u_seq.u_pass.ring_kb0[dr_slot_q]);
+      `SK_INVARIANT (u_seq.u_pass.dr_nkb_reg == u_seq.u_pass.ring_nkb[dr_slot_q]);
     end
     if (~rst & wo_valid_q) begin
-      assert (p_wo != p_commit);
-      assert (u_seq.u_pass.wo_stg_half_reg == p_wo[0]);
-      assert (u_seq.u_pass.wo_ntiles_reg == u_seq.u_pass.ring_ntiles[wo_slot_q]);
-      assert (u_seq.u_pass.wo_kb0_reg == u_seq.u_pass.ring_kb0[wo_slot_q]);
-      assert (u_seq.u_pass.wo_nkb_reg == u_seq.u_pass.ring_nkb[wo_slot_q]);
+      `SK_INVARIANT (p_wo != p_commit);
+      `SK_INVARIANT (u_seq.u_pass.wo_stg_half_reg == p_wo[0]);
+      `SK_INVARIANT (u_seq.u_pass.wo_ntiles_reg == u_seq.u_pass.ring_ntiles[wo_slot_q]);
+      `SK_INVARIANT (u_seq.u_pass.wo_kb0_reg == u_seq.u_pass.ring_kb0[wo_slot_q]);
+      `SK_INVARIANT (u_seq.u_pass.wo_nkb_reg == u_seq.u_pass.ring_nkb[wo_slot_q]);
     end
   end
+
+`ifdef ONCE_INDUCTION
+  // =========================================================================
+  // Write-once invariants
+  // =========================================================================
+  // The picked (tile, kb) of the order checker sits in at most one record
+  // between the retire point and the walk, in none before the walk pushes
+  // it, and in none from the write-out pointer on once it has been sent.
+  localparam integer LOC_W = 3;
+
+  wire [SK_TILE_W-1:0] pick_ty = u_seq.u_order_chk.pick_ty;
+  wire [SK_TILE_W-1:0] pick_tx = u_seq.u_order_chk.pick_tx;
+  wire [SK_KB_W-1:0] pick_kb = u_seq.u_order_chk.pick_kb;
+  wire pick_pushed = u_seq.u_order_chk.pick_pushed;
+  wire pick_written = u_seq.u_order_chk.pick_written;
+
+  logic [15:0] ring_pick;
+  logic [15:0] live_retire;
+  logic [15:0] live_wo;
+
+  for (genvar n = 0; n < 16; n++) begin : g_ring_pick
+    wire [SK_KB_W-1:0] kb_offset = pick_kb - u_seq.u_pass.ring_kb0[n];
+    logic [SK_SLOTS-1:0] slot_pick;
+    always_comb begin
+      for (int t = 0; t < SK_SLOTS; t++) begin
+        slot_pick[t] = (t < u_seq.u_pass.ring_ntiles[n]) &
+            ((u_seq.u_pass.ring_ty0[n] | SK_TILE_W'(u_seq.u_pass.ring_ly[n][t*LOC_W+:LOC_W])) ==
+             pick_ty) &
+            ((u_seq.u_pass.ring_tx0[n] | SK_TILE_W'(u_seq.u_pass.ring_lx[n][t*LOC_W+:LOC_W])) ==
+             pick_tx);
+      end
+    end
+    wire [4:0] from_retire = {1'b0, 4'(n)} - p_retire;
+    wire [4:0] from_wo = {1'b0, 4'(n)} - p_wo;
+    assign ring_pick[n] = (|slot_pick) & (kb_offset < SK_KB_W'(u_seq.u_pass.ring_nkb[n]));
+    assign live_retire[n] = (from_retire[3:0] < used_walk[3:0]) | (used_walk == 5'd16);
+    assign live_wo[n] = ({1'b0, from_wo[3:0]} < (p_walk - p_wo));
+  end
+
+  wire [15:0] pick_live = ring_pick & live_retire;
+  wire [15:0] pick_unsent = ring_pick & live_wo;
+
+  always_comb begin
+    if (~rst) begin
+      assert ((pick_live & (pick_live - 16'd1)) == 16'd0);
+      assert (pick_pushed | (pick_live == 16'd0));
+      assert (~pick_written | (pick_unsent == 16'd0));
+      assert (~pick_written | pick_pushed);
+    end
+    if (~rst & wo_valid_q) begin
+      assert (u_seq.u_pass.wo_tile_y_reg == u_seq.u_pass.wo_ring_ty);
+      assert (u_seq.u_pass.wo_tile_x_reg == u_seq.u_pass.wo_ring_tx);
+    end
+  end
+`endif
 `endif
 
 endmodule
