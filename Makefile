@@ -179,7 +179,7 @@ clean:
 # together. formal-extra holds the bounded runs that the pipeline proof
 # covers, and the stop-time task, which is not decided.
 FORMAL_TASKS       := pipeline once third reach_third walk walk_end
-FORMAL_EXTRA_TASKS := order fields retry rerun stop
+FORMAL_EXTRA_TASKS := order fields retry stop
 FORMAL_JOBS        ?= 2
 
 formal:

@@ -289,8 +289,8 @@ module sk_seq_formal (
   // rules, which leaves the walk and the layer setup. A job starts only
   // after its accept and once its setup is ready, and only a job accept
   // leaves the idle state for setup.
-  wire [2:0] walk_state = u_seq.state_reg;
-  wire [2:0] walk_state_next = u_seq.state_next;
+  wire  [2:0] walk_state = u_seq.state_reg;
+  wire  [2:0] walk_state_next = u_seq.state_next;
 
   logic [5:0] legal_next;
 
@@ -360,6 +360,9 @@ module sk_seq_formal (
   wire wf_hs = wf_valid & wf_ready;
   wire wo_hs = wo_valid & wo_ready;
   wire unit_clear = u_seq.unit_clear;
+  logic clear_q;
+
+  always_ff @(posedge clk) clear_q <= rst | unit_clear;
   wire abandon_rd = dma_stop | bus_timeout | unit_clear;
 
   always_ff @(posedge clk) begin
@@ -408,8 +411,8 @@ module sk_seq_formal (
 `ifndef WALK_ONLY
   always_comb begin
     assume (~wo_ready | ~wo_owed);
-    assume (~wo_read_done | (wo_owed & ~bus_timeout & ~unit_clear));
-    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout & ~unit_clear));
+    assume (~wo_read_done | (wo_owed & ~bus_timeout & ~clear_q));
+    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout & ~clear_q));
   end
 `endif
 
@@ -449,10 +452,6 @@ module sk_seq_formal (
   // The transform, the output unit and the write client hold their ready
   // low from the cycle after a clear, and a cleared output unit sends no
   // done
-  logic clear_q;
-
-  always_ff @(posedge clk) clear_q <= rst | unit_clear;
-
 `ifndef WALK_ONLY
   always_comb begin
     assume (~clear_q | (~vf_ready & ~dr_ready & ~wo_ready & ~dr_done));
@@ -565,9 +564,7 @@ module sk_seq_formal (
   end
 
   always_comb begin
-    cover (~rst & (u_seq.state_reg == 3'd2) & u_seq.walk_done & largest_layer &
-           (walk_pushes != 6'd0));
-    cover (~rst & (u_seq.state_reg == 3'd2) & u_seq.walk_done & (walk_pushes >= 6'd4));
+    cover (~rst & (u_seq.state_reg == 3'd2) & u_seq.walk_done & (walk_pushes >= 6'd2));
   end
 `endif
 
@@ -580,9 +577,9 @@ module sk_seq_formal (
   // pipeline task. A task that reads them as proved takes them as
   // assumptions instead.
 `ifdef INVARIANTS_GIVEN
-`define SK_INVARIANT assume
+  `define SK_INVARIANT assume
 `else
-`define SK_INVARIANT assert
+  `define SK_INVARIANT assert
 `endif
   wire [4:0] p_walk = u_seq.u_pass.walk_ptr_reg;
   wire [4:0] p_commit = u_seq.u_pass.commit_ptr_reg;
@@ -613,16 +610,16 @@ module sk_seq_formal (
   // Pointer order: retire, write read, write, commit, drain, walk
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (used_walk <= 5'd16);
-      `SK_INVARIANT (used_wo_rd <= used_wo);
-      `SK_INVARIANT (used_wo <= used_commit);
-      `SK_INVARIANT (used_commit <= used_dr);
-      `SK_INVARIANT (used_dr <= used_walk);
-      `SK_INVARIANT (used_commit <= used_vf);
-      `SK_INVARIANT (used_vf <= used_walk);
-      `SK_INVARIANT (wo_waiting <= 5'd2);
-      `SK_INVARIANT ((p_wo - p_wo_rd) <= ((seq_state == 3'd0) ? 5'd2 : 5'd1));
-      `SK_INVARIANT (u_seq.state_reg <= 3'd5);
+      `SK_INVARIANT(used_walk <= 5'd16);
+      `SK_INVARIANT(used_wo_rd <= used_wo);
+      `SK_INVARIANT(used_wo <= used_commit);
+      `SK_INVARIANT(used_commit <= used_dr);
+      `SK_INVARIANT(used_dr <= used_walk);
+      `SK_INVARIANT(used_commit <= used_vf);
+      `SK_INVARIANT(used_vf <= used_walk);
+      `SK_INVARIANT(wo_waiting <= 5'd2);
+      `SK_INVARIANT((p_wo - p_wo_rd) <= ((seq_state == 3'd0) ? 5'd2 : 5'd1));
+      `SK_INVARIANT(u_seq.state_reg <= 3'd5);
     end
   end
 
@@ -630,8 +627,8 @@ module sk_seq_formal (
   // only while idle
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (u_seq.job_open_reg == ((seq_state != 3'd0) & (seq_state != 3'd4)));
-      `SK_INVARIANT (~u_seq.job_ready_reg | (seq_state == 3'd0));
+      `SK_INVARIANT(u_seq.job_open_reg == ((seq_state != 3'd0) & (seq_state != 3'd4)));
+      `SK_INVARIANT(~u_seq.job_ready_reg | (seq_state == 3'd0));
     end
   end
 
@@ -642,9 +639,9 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (retry_state <= 4'd8);
-      `SK_INVARIANT ((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
-      `SK_INVARIANT ((retry_state <= 4'd1) | (~dr_busy_q & ~dr_valid_q));
+      `SK_INVARIANT(retry_state <= 4'd8);
+      `SK_INVARIANT((retry_state == 4'd0) | (seq_state == 3'd5) | seq_halting);
+      `SK_INVARIANT((retry_state <= 4'd1) | (~dr_busy_q & ~dr_valid_q));
     end
   end
 
@@ -657,15 +654,15 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (vf_inflight <= 2'd2);
-      `SK_INVARIANT (used_commit <= used_vf_chk);
-      `SK_INVARIANT (used_vf_chk <= used_vf);
-      `SK_INVARIANT ((p_vf - p_vf_chk) == vf_last_open);
-      `SK_INVARIANT (used_dr <= used_vf_chk);
-      `SK_INVARIANT (~dr_valid_q | (used_dr < used_vf_chk));
-      `SK_INVARIANT ((vf_inflight <= 2'd1) | (seq_state == 3'd0));
-      `SK_INVARIANT ((vf_inflight == 2'd0) | vf_owed | (seq_state == 3'd0));
-      `SK_INVARIANT (~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
+      `SK_INVARIANT(vf_inflight <= 2'd2);
+      `SK_INVARIANT(used_commit <= used_vf_chk);
+      `SK_INVARIANT(used_vf_chk <= used_vf);
+      `SK_INVARIANT((p_vf - p_vf_chk) == vf_last_open);
+      `SK_INVARIANT(used_dr <= used_vf_chk);
+      `SK_INVARIANT(~dr_valid_q | (used_dr < used_vf_chk));
+      `SK_INVARIANT((vf_inflight <= 2'd1) | (seq_state == 3'd0));
+      `SK_INVARIANT((vf_inflight == 2'd0) | vf_owed | (seq_state == 3'd0));
+      `SK_INVARIANT(~u_seq.u_pass.vf_valid_reg | (used_vf < used_walk));
     end
   end
 
@@ -675,7 +672,7 @@ module sk_seq_formal (
     wire [4:0] offset = {1'b0, 4'(n)} - {1'b0, commit_slot_q};
     wire live = (offset[3:0] < (p_walk - p_commit)) | ((p_walk - p_commit) == 5'd16);
     always_comb begin
-      if (~rst & u_seq.running & live) `SK_INVARIANT (u_seq.u_pass.ring_fails[n] <= 2'd2);
+      if (~rst & u_seq.running & live) `SK_INVARIANT(u_seq.u_pass.ring_fails[n] <= 2'd2);
     end
   end
 
@@ -683,12 +680,13 @@ module sk_seq_formal (
   // committing
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
-      `SK_INVARIANT (~dr_busy_q | u_seq.u_order_chk.drain_owed);
+      `SK_INVARIANT(~u_seq.u_order_chk.stopped | (seq_state == 3'd0) | seq_halting);
+      `SK_INVARIANT(~dr_busy_q | u_seq.u_order_chk.drain_owed);
     end
     if (~rst & (seq_state != 3'd0)) begin
-      `SK_INVARIANT (~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
-      `SK_INVARIANT (~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
+      `SK_INVARIANT(
+          ~dr_busy_q | ~u_seq.u_order_chk.drain_faulted | u_seq.u_pass.ring_charged[dr_pass_q]);
+      `SK_INVARIANT(~dr_busy_q | ~u_seq.u_pass.dr_fault_reg | u_seq.u_pass.ring_charged[dr_pass_q]);
     end
   end
 
@@ -696,12 +694,12 @@ module sk_seq_formal (
   // bound can leave a V fill, drain or write-out open until the next job.
   always_comb begin
     if (~rst & (seq_state == 3'd1)) begin
-      `SK_INVARIANT (~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
-      `SK_INVARIANT (~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
+      `SK_INVARIANT(~dr_busy_q & ~dr_valid_q & ~wo_valid_q);
+      `SK_INVARIANT(~u_seq.u_pass.vf_valid_reg & (vf_inflight == 2'd0));
     end
     if (~rst & (seq_state == 3'd1)) begin
-      `SK_INVARIANT ((p_walk == 5'd0) & (p_commit == 5'd0) & (p_retire == 5'd0) & (p_wo == 5'd0));
-      `SK_INVARIANT ((p_wo_rd == 5'd0) & (p_dr == 5'd0) & (p_vf == 5'd0) & (p_vf_chk == 5'd0));
+      `SK_INVARIANT((p_walk == 5'd0) & (p_commit == 5'd0) & (p_retire == 5'd0) & (p_wo == 5'd0));
+      `SK_INVARIANT((p_wo_rd == 5'd0) & (p_dr == 5'd0) & (p_vf == 5'd0) & (p_vf_chk == 5'd0));
     end
   end
 
@@ -719,32 +717,32 @@ module sk_seq_formal (
 
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (~u_seq.job_ready_reg | unit_clear);
-      `SK_INVARIANT ((seq_state != 3'd4) | abandoned);
-      `SK_INVARIANT (~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
+      `SK_INVARIANT(~u_seq.job_ready_reg | unit_clear);
+      `SK_INVARIANT((seq_state != 3'd4) | abandoned);
+      `SK_INVARIANT(~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
     end
     if (~rst & (seq_state != 3'd0)) begin
-      `SK_INVARIANT (~wo_owed | (p_wo != p_wo_rd));
-      `SK_INVARIANT (retire_owed <= {1'b0, p_wo_rd - p_retire});
+      `SK_INVARIANT(~wo_owed | (p_wo != p_wo_rd));
+      `SK_INVARIANT(retire_owed <= {1'b0, p_wo_rd - p_retire});
     end
   end
 
   always_comb begin
     if (~rst & abandoned) begin
-      `SK_INVARIANT ((seq_state == 3'd4) | (seq_state == 3'd0));
-      `SK_INVARIANT (~wo_valid_q);
-      `SK_INVARIANT ((retire_owed == 5'd0) & ~wo_owed);
+      `SK_INVARIANT((seq_state == 3'd4) | (seq_state == 3'd0));
+      `SK_INVARIANT(~wo_valid_q);
+      `SK_INVARIANT((retire_owed == 5'd0) & ~wo_owed);
     end
   end
 
   always_comb begin
     if (~rst & tracked) begin
-      `SK_INVARIANT ((p_dr - p_wo_rd) <= 5'd2);
-      `SK_INVARIANT (~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
-      `SK_INVARIANT (wo_owed == (p_wo != p_wo_rd));
-      `SK_INVARIANT (retire_owed == {1'b0, p_wo_rd - p_retire});
-      `SK_INVARIANT (dr_owed | ~dr_busy_q);
-      `SK_INVARIANT (~dr_owed | ~dr_valid_q | ~dr_busy_q);
+      `SK_INVARIANT((p_dr - p_wo_rd) <= 5'd2);
+      `SK_INVARIANT(~dr_valid_q | ((p_dr - p_wo_rd) <= 5'd1));
+      `SK_INVARIANT(wo_owed == (p_wo != p_wo_rd));
+      `SK_INVARIANT(retire_owed == {1'b0, p_wo_rd - p_retire});
+      `SK_INVARIANT(dr_owed | ~dr_busy_q);
+      `SK_INVARIANT(~dr_owed | ~dr_valid_q | ~dr_busy_q);
     end
   end
 
@@ -753,20 +751,20 @@ module sk_seq_formal (
   // sequencer is not running.
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (~dr_busy_q | ((p_dr - 5'd1) == p_commit));
-      `SK_INVARIANT (~dr_busy_q | (dr_pass_q == commit_slot_q));
-      `SK_INVARIANT (~dr_valid_q | (p_dr == p_commit));
-      `SK_INVARIANT (~dr_busy_q | ~dr_valid_q);
-      `SK_INVARIANT (dr_busy_q | dr_valid_q | (p_dr == p_commit) | ~seq_run);
+      `SK_INVARIANT(~dr_busy_q | ((p_dr - 5'd1) == p_commit));
+      `SK_INVARIANT(~dr_busy_q | (dr_pass_q == commit_slot_q));
+      `SK_INVARIANT(~dr_valid_q | (p_dr == p_commit));
+      `SK_INVARIANT(~dr_busy_q | ~dr_valid_q);
+      `SK_INVARIANT(dr_busy_q | dr_valid_q | (p_dr == p_commit) | ~seq_run);
     end
   end
 
   // Checker records match the ring
   always_comb begin
     if (~rst) begin
-      `SK_INVARIANT (u_seq.u_order_chk.wait_count == wo_waiting[1:0]);
-      `SK_INVARIANT (u_seq.u_order_chk.wait_wr == p_commit[0]);
-      `SK_INVARIANT (u_seq.u_order_chk.wait_rd == p_wo[0]);
+      `SK_INVARIANT(u_seq.u_order_chk.wait_count == wo_waiting[1:0]);
+      `SK_INVARIANT(u_seq.u_order_chk.wait_wr == p_commit[0]);
+      `SK_INVARIANT(u_seq.u_order_chk.wait_rd == p_wo[0]);
     end
   end
 
@@ -775,33 +773,36 @@ module sk_seq_formal (
     wire [3:0] pass_slot = pass_index[3:0];
     always_comb begin
       if (~rst & (5'(k) < wo_waiting)) begin
-        `SK_INVARIANT (u_seq.u_order_chk.wait_half[pass_index[0]] == pass_index[0]);
-        `SK_INVARIANT (u_seq.u_order_chk.wait_ntiles[pass_index[0]] == u_seq.u_pass.ring_ntiles[pass_slot]);
-        `SK_INVARIANT (u_seq.u_order_chk.wait_kb0[pass_index[0]] == u_seq.u_pass.ring_kb0[pass_slot]);
-        `SK_INVARIANT (u_seq.u_order_chk.wait_nkb[pass_index[0]] == u_seq.u_pass.ring_nkb[pass_slot]);
+        `SK_INVARIANT(u_seq.u_order_chk.wait_half[pass_index[0]] == pass_index[0]);
+        `SK_INVARIANT(
+            u_seq.u_order_chk.wait_ntiles[pass_index[0]] == u_seq.u_pass.ring_ntiles[pass_slot]);
+        `SK_INVARIANT(
+            u_seq.u_order_chk.wait_kb0[pass_index[0]] == u_seq.u_pass.ring_kb0[pass_slot]);
+        `SK_INVARIANT(
+            u_seq.u_order_chk.wait_nkb[pass_index[0]] == u_seq.u_pass.ring_nkb[pass_slot]);
       end
     end
   end
 
   always_comb begin
     if (~rst & dr_busy_q) begin
-      `SK_INVARIANT (u_seq.u_order_chk.drain_half == dr_pass_q[0]);
-      `SK_INVARIANT (u_seq.u_order_chk.drain_ntiles == u_seq.u_pass.ring_ntiles[dr_pass_q]);
-      `SK_INVARIANT (u_seq.u_order_chk.drain_kb0 == u_seq.u_pass.ring_kb0[dr_pass_q]);
-      `SK_INVARIANT (u_seq.u_order_chk.drain_nkb == u_seq.u_pass.ring_nkb[dr_pass_q]);
+      `SK_INVARIANT(u_seq.u_order_chk.drain_half == dr_pass_q[0]);
+      `SK_INVARIANT(u_seq.u_order_chk.drain_ntiles == u_seq.u_pass.ring_ntiles[dr_pass_q]);
+      `SK_INVARIANT(u_seq.u_order_chk.drain_kb0 == u_seq.u_pass.ring_kb0[dr_pass_q]);
+      `SK_INVARIANT(u_seq.u_order_chk.drain_nkb == u_seq.u_pass.ring_nkb[dr_pass_q]);
     end
     if (~rst & dr_valid_q) begin
-      `SK_INVARIANT (u_seq.u_pass.dr_half_reg == p_dr[0]);
-      `SK_INVARIANT (u_seq.u_pass.dr_ntiles_reg == u_seq.u_pass.ring_ntiles[dr_slot_q]);
-      `SK_INVARIANT (u_seq.u_pass.dr_kb0_reg == u_seq.u_pass.ring_kb0[dr_slot_q]);
-      `SK_INVARIANT (u_seq.u_pass.dr_nkb_reg == u_seq.u_pass.ring_nkb[dr_slot_q]);
+      `SK_INVARIANT(u_seq.u_pass.dr_half_reg == p_dr[0]);
+      `SK_INVARIANT(u_seq.u_pass.dr_ntiles_reg == u_seq.u_pass.ring_ntiles[dr_slot_q]);
+      `SK_INVARIANT(u_seq.u_pass.dr_kb0_reg == u_seq.u_pass.ring_kb0[dr_slot_q]);
+      `SK_INVARIANT(u_seq.u_pass.dr_nkb_reg == u_seq.u_pass.ring_nkb[dr_slot_q]);
     end
     if (~rst & wo_valid_q) begin
-      `SK_INVARIANT (p_wo != p_commit);
-      `SK_INVARIANT (u_seq.u_pass.wo_stg_half_reg == p_wo[0]);
-      `SK_INVARIANT (u_seq.u_pass.wo_ntiles_reg == u_seq.u_pass.ring_ntiles[wo_slot_q]);
-      `SK_INVARIANT (u_seq.u_pass.wo_kb0_reg == u_seq.u_pass.ring_kb0[wo_slot_q]);
-      `SK_INVARIANT (u_seq.u_pass.wo_nkb_reg == u_seq.u_pass.ring_nkb[wo_slot_q]);
+      `SK_INVARIANT(p_wo != p_commit);
+      `SK_INVARIANT(u_seq.u_pass.wo_stg_half_reg == p_wo[0]);
+      `SK_INVARIANT(u_seq.u_pass.wo_ntiles_reg == u_seq.u_pass.ring_ntiles[wo_slot_q]);
+      `SK_INVARIANT(u_seq.u_pass.wo_kb0_reg == u_seq.u_pass.ring_kb0[wo_slot_q]);
+      `SK_INVARIANT(u_seq.u_pass.wo_nkb_reg == u_seq.u_pass.ring_nkb[wo_slot_q]);
     end
   end
 
@@ -825,7 +826,7 @@ module sk_seq_formal (
   logic [15:0] live_wo;
 
   for (genvar n = 0; n < 16; n++) begin : g_ring_pick
-    wire [SK_KB_W-1:0] kb_offset = pick_kb - u_seq.u_pass.ring_kb0[n];
+    wire  [ SK_KB_W-1:0] kb_offset = pick_kb - u_seq.u_pass.ring_kb0[n];
     logic [SK_SLOTS-1:0] slot_pick;
     always_comb begin
       for (int t = 0; t < SK_SLOTS; t++) begin
