@@ -177,9 +177,9 @@ clean:
 # dv/formal/sk_seq.sby. A failed, timed-out or undecided run fails the
 # target. once takes the pipeline invariants as proved, so the two run
 # together. formal-extra holds the bounded runs that the pipeline proof
-# covers, and the stop-time task, which is not decided.
+# covers and the stop-time and unbounded walk tasks, which are not decided.
 FORMAL_TASKS       := pipeline once third reach_third walk walk_end
-FORMAL_EXTRA_TASKS := order fields retry stop
+FORMAL_EXTRA_TASKS := order fields retry stop walk_pdr
 FORMAL_JOBS        ?= 2
 
 formal:

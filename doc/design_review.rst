@@ -47,14 +47,13 @@ The findings are listed below.
        the last pass with writes outstanding) and ``retry_third_failure`` (three failures of the last
        pass with writes outstanding: FAULT, suspect, committed passes written
        once). The sequencer checker bounds rewinds between commits.
-       ``make formal`` at small sizes proves that a third failure stops the
-       job (task third, k-induction) and checks the write order and that no
-       committed pass runs again to depth 40 (tasks order and rerun), both
-       before the fixes that the fields task led to. The fields failure at
-       depth 44 was a pass left charged with no rerun, which let the next
-       pass commit in its place, and the sequencer is fixed. The tasks
-       fields, once, retry, stop and pipeline are not decided on the present
-       RTL (known issues). The sequencer unit test stops jobs with committed passes waiting for the
+       ``make formal`` at small sizes proves that a third failure stops the job
+       (task third), and by k-induction the write order, that no committed pass
+       runs again, the retry bound at the commit point (task pipeline) and that
+       no tile is written twice (task once). The fields failure at depth 44,
+       found before those proofs, was a pass left charged with no rerun, which
+       let the next pass commit in its place, and the sequencer is fixed. The
+       stop-time bound is not decided (known issue formal_stop). The sequencer unit test stops jobs with committed passes waiting for the
        write client. The write-once checker of every top-level test covers
        the write side.
    * - DR-3
@@ -215,8 +214,8 @@ The findings are listed below.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
        pass, job completes). The sequencer unit test runs two and three
        failures of one pass and one failure in each of three passes.
-       ``make formal`` proves that a third failure stops the job (task
-       third); its retry-bound task is undecided (known issue).
+       ``make formal`` proves that a third failure stops the job (task third)
+       and the retry bound at the commit point (task pipeline).
    * - DR-17
      - Target layer with arrays of 25 and 26 blocks. A walker that starts the
        next pass when its own list ends puts two passes in the cluster for 4
@@ -291,10 +290,9 @@ The findings are listed below.
        lanes of 2^30 or more in magnitude, no report and exact staging
        words. The top-level wrap test with a split lane is not part of this
        change and has not been run with it.
-       ``make formal`` proved that a third failure stops the job (task
-       third) before the latest sequencer fixes. The retry bound is
-       bounded at depth 32 with a short quiet time, and its unbounded
-       form (task pipeline) is undecided (known issues).
+       ``make formal`` proves that a third failure stops the job (task third)
+       and, by k-induction, the retry bound at the commit point (task
+       pipeline).
 
 2 Smaller corrections
 =====================

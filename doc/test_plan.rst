@@ -928,14 +928,26 @@ fault_campaign                             (none)                     84.7 s
 ----------
 
 ``make formal`` runs SymbiYosys on the sequencer, one run per task of
-``dv/formal/sk_seq.sby``, and fails when a run fails, times out or ends
-undecided. The harness ``dv/formal/sk_seq_formal.sv`` leaves every neighbour
-free, constrained only by these rules of the unit specification, written as
-assumptions:
+``dv/formal/sk_seq.sby``, two runs at a time (``FORMAL_JOBS``), and fails when
+a run fails, reaches its time limit or ends undecided. It is part of the CI
+command. ``make formal-extra`` runs the other tasks outside CI. The harness
+``dv/formal/sk_seq_formal.sv`` leaves every neighbour free, constrained only
+by these rules of the unit specification, written as assumptions:
 
 * Fills, V fills, drains and write-outs are taken one at a time and answered
   once, in order. No fill is taken or answered during a stop, and a timeout
   abandons every client.
+* The units' clear (``unit_clear``), which the sequencer holds while idle
+  between jobs, abandons the DMA clients. From the cycle after a clear the
+  transform, the output unit and the write client hold their ready low and the
+  write client reports no read end, as their RTL resets those registers. A V
+  fill or drain already taken may still answer and report, and the bursts of a
+  write-out already read still retire. ``a_clear_fill``, ``a_clear_drain`` and
+  ``a_clear_write`` in the transform, output-unit and DMA checkers assert this
+  in simulation.
+* No job is offered while a write-out of the job before is still being read or
+  has to retire. The block does not ensure this after a job that the stall
+  bound ended (known issue seq_retire_after_stall).
 * Transform reports come only during a V fill, output-unit reports only
   during a drain and before its done, and cluster reports only while items
   are in flight, naming a pass between the commit point and the walk.
@@ -954,62 +966,119 @@ written as concurrent SVA beside its proof form in
 ``rtl/chk/sk_seq_order_chk.sv``, which is bound to ``sk_seq`` in every
 Verilator build.
 
-The tasks are listed below. Each result was taken on the present RTL with
-``make formal-<task>`` on a shared, heavily loaded machine, except where the
-column says otherwise. The whole ``make formal`` was not run, so its time is
-not known.
+The tasks of ``make formal`` are listed below. Every limit is SymbiYosys's
+own ``timeout``, and a run that reaches it fails. The times were taken from
+one ``make formal`` run, which took 154 s of wall time with two runs at a
+time on a shared machine with a load average near 23 on 8 cores.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
 ===========  ============================================  ==========================
-order        A write-out only of a committed pass; at      abc bmc3, depth 40: passes
-             most two committed passes wait; no commit     (25 s)
-             of a drain with an output-unit report or
-             after a stop
-fields       Write-outs in commit order, each with the     abc bmc3, depth 48: passes
-             fields of its own drain                       after the fixes below (4
-                                                           min 1 s); it failed at
-                                                           depth 44 before them
-rerun        Every V fill and drain is of a pass between   abc bmc3, depth 40: no
-             the commit point and the walk, so no          failure to depth 34 in 7
-             committed or written pass runs again          min, then stopped, so not
-                                                           decided (known issue)
-once         No (tile, kb) pushed by the walk or sent to   abc bmc3, depth 48, walk
-             write-out twice in a job; region offsets      kept: reached depth 28
-             never overlap the region origin               before the fixes, not run
-                                                           since (known issue)
-retry        The failure count at the commit point stays   abc bmc3, depth 32, short
-             within two while the job runs                 quiet time: passes (33 s),
-                                                           no second rerun reached
-                                                           (known issue)
+pipeline     A write-out only of a committed pass; at      k-induction, depth 4,
+             most two committed passes wait; no commit     smtbmc bitwuzla, limit
+             of a drain with an output-unit report or      600 s: proved (52 s)
+             after a stop; write-outs in commit order,
+             each with the fields of its own drain; every
+             V fill and drain is of a pass between the
+             commit point and the walk, so no committed
+             or written pass runs again; the failure
+             count at the commit point stays within two
+             while the job runs
+once         No (tile, kb) is sent to write-out twice in   k-induction, depth 2,
+             a job                                         smtbmc bitwuzla, limit
+                                                           600 s: proved (110 s)
+third        A failure charged to a pass that already has  k-induction, depth 8,
+             two stops the job in the next cycle           smtbmc yices, limit 600
+                                                           s: proved (12 s)
 reach_third  Cover: a third failure of one pass after two  smtbmc yices, depth 32,
-             reruns                                        short quiet time: reached
-                                                           at step 16 (40 s)
-third        A failure charged to a pass that already has  k-induction, depth 8:
-             two stops the job in the next cycle           proved (7 s)
-stop         A stop reaches the idle state within 96       abc pdr: timed out after
-             cycles in which no neighbour owes an answer   25 minutes (known issue)
-             or reports a fault
-pipeline     order, fields, rerun and the retry bound for  k-induction, depth 4: base
-             every pass between the commit point and the   case passes, induction
-             walk, with the harness's strengthening        step fails (54 s, known
-             invariants                                    issue)
+             reruns                                        short quiet time, limit
+                                                           600 s: reached at step
+                                                           16 (55 s)
+walk         No (tile, kb) is pushed twice in a job, and   abc bmc3, depth 22, job
+             region offsets never overlap the region       states cut free, limit
+             origin                                        600 s: passes (41 s)
+walk_end     Cover: a walk ends after two or more pushes   smtbmc yices, depth 22,
+                                                           limit 600 s: reached at
+                                                           step 15 (13 s)
 ===========  ============================================  ==========================
 
-The fields failure was traced by converting the abc witness and replaying
-it in Yosys's simulator. The conversion tool stops on AIGER inputs that have
-no signal, and dropping those inputs gives a trace that fails at the same
-step with every assumption holding. The trace showed one harness fault and
-one sequencer fault. The cut walk pushed passes before the job ran, which
-the harness no longer allows. A failure charged to a pass while no rerun
-could be raised left the pass charged, so its drain ended without commit or
-repeat and the next pass's drain then advanced the commit point past it.
-The failed pass would then have been written. In the sequencer a failure
-reported in the rewind cycle had this effect, so such a failure is now
-counted but leaves the pass uncharged, and a failed drain with no recovery
-starting is repeated. The induction also found that a one-cycle reset
-in the rewind step of the recovery left the V fill pointer at the commit
-point instead of zero, which is fixed as well.
+The tasks of ``make formal-extra`` are listed below. They are outside CI,
+and their times were taken with ``make formal-<task>`` on the same machine.
+
+===========  ============================================  ==========================
+Task         Property                                      Form and result
+===========  ============================================  ==========================
+order        As in pipeline, first three properties        abc bmc3, depth 40: passes
+                                                           (56 s)
+fields       As in pipeline, write-out order and fields    abc bmc3, depth 48: passes
+                                                           (302 s)
+retry        As in pipeline, retry bound                   abc bmc3, depth 32, short
+                                                           quiet time: passes (64 s)
+stop         A stop reaches the idle state within 96       abc pdr: not run on this
+             cycles in which no neighbour owes an answer   harness; a 25-minute run
+             or reports a fault                            on the harness before it
+                                                           timed out (known issue
+                                                           formal_stop)
+walk_pdr     As walk, unbounded                            abc pdr: not decided after
+                                                           20 minutes, at frame 21
+                                                           (known issue formal_walk)
+===========  ============================================  ==========================
+
+The pipeline task reads the harness with ``INDUCTION`` defined, which adds the
+strengthening invariants. They state the order of the pass pointers (retire,
+write read, write, commit, drain, walk), the drain running only the pass at
+the commit point, the checker's records against the pass records, the V fill
+count in flight and the failure count of every pass between the commit point
+and the walk. They also state that a job is open exactly in the states from
+setup to stop, that only a timeout leads to the flush state, and that the
+harness's counts of write-outs and retirements owed follow the pointers while
+a job is open and no timeout has abandoned the write client. A job that the
+stall bound stops can leave a V fill, a drain or a write-out open in the idle
+state until the next job, so the invariants on those are relaxed in the idle
+state. The pipeline proof is unbounded and uses the full quiet time, so it
+covers reruns, which no bounded run from reset reaches, and it replaces the
+bounded order, fields, retry and rerun runs. The first three are kept outside
+CI as a cross-check with another engine, and the rerun run, which never
+reached its depth, is dropped.
+
+The once task cuts the walk and takes the walk's two properties (p_push_once
+and p_push_aligned) as assumptions. It also takes the pipeline invariants as
+assumptions, which is sound because the pipeline task proves them under the
+same rules with a wider walk, so the two tasks are only valid together and
+``make formal`` runs both. Its own invariants follow the (tile, kb) that the
+order checker picks: it sits in at most one pass record between the retire
+point and the walk, in none before the walk pushes it, and in none from the
+write-out pointer on once it has been written, and a waiting write-out
+command carries the tiles of the record at the write-out pointer.
+
+The walk and walk_end tasks keep the walk and the layer setup, cut the next
+job state free and drop the neighbours' rules (``WALK_ONLY``). The job states
+may follow only the transitions of the sequencer's state machine, setup may
+end in the run state only with its ready, and only a job accept leaves the
+idle state for setup. No job is offered within 8 cycles of the accept before
+it, because the registers halt the queue after a failed job and fetch every
+descriptor from memory. Without that rule the walk task fails at step 13. A
+job stopped during its setup and a job accepted four cycles later leave setup
+on the first job's ready, which is the accept delayed through the five setup
+stages, and the walk pushes one pass twice. The block cannot reach this, and
+it is listed as seq_setup_spacing. The walk task is bounded. Its depth of 22
+cycles from reset holds whole walks of one-tile layers with two k-groups
+(walk_end reaches the end of such a walk at step 15) and the first passes of
+larger layers, but not the whole walk of a larger layer, so for those the once
+proof rests on ``a_push_once`` and ``a_push_aligned`` in the top-level tests
+(known issue formal_walk). Each added cycle of depth roughly doubles the run
+time, and abc pdr on the same model had not decided the two properties after
+20 minutes (walk_pdr, frame 21).
+
+The stop task is not decided (known issue formal_stop). The harness lets a
+scratchpad report come at any time and lets the DMA drop its idle signal
+without a transaction outstanding. A report in every other cycle, with the
+DMA not idle in the same cycle, then keeps one error-log entry pending in
+every cycle that counts, so in the harness a stop can wait without end. A
+real scratchpad reports only on a read, and no unit reads once the quiet
+time has passed. The bound needs a harness that ties scratchpad reports to
+reads in flight and an invariant that ranks the cycles still owed, and
+neither exists yet.
 
 A bounded run starts from reset. A rerun waits 64 cycles without an item
 before its rewind, which puts reruns out of reach of a bounded run. The
@@ -1021,18 +1090,22 @@ time has passed. ``a_quiet_drained`` in the order checker asserts exactly
 that in every top-level test. Of the top-level tests, dense_random,
 retry_stages, retry_third_failure and abort_reads have been run with it on
 the dense build and pass; the other tests and the sparse build have not.
-The bound of the retry task does not reach two passes that are each rerun
-twice, and the unbounded form is left to the pipeline task.
 
-The pipeline task reads the harness with ``INDUCTION`` defined, which adds
-the strengthening invariants: the order of the pass pointers (retire, write
-read, write, commit, drain, walk), the drain running only the pass at the
-commit point, the checker's records against the pass records, the V fill
-count in flight, and the failure count of every pass between the commit
-point and the walk. Its induction step still fails on unreachable states,
-so the task is undecided (known issue formal_pipeline). A depth of 48 with
-the full quiet time reaches no rerun, so the bounded fields result does not
-cover reruns either.
+The fields failure at depth 44, found before the pipeline proof, was traced
+by converting the abc witness and replaying it in Yosys's simulator. The
+conversion tool stops on AIGER inputs that have no signal, and dropping
+those inputs gives a trace that fails at the same step with every
+assumption holding. The trace showed one harness fault and one sequencer
+fault. The cut walk pushed passes before the job ran, which the harness no
+longer allows. A failure charged to a pass while no rerun could be raised
+left the pass charged, so its drain ended without commit or repeat and the
+next pass's drain then advanced the commit point past it. The failed pass
+would then have been written. In the sequencer a failure reported in the
+rewind cycle had this effect, so such a failure is now counted but leaves
+the pass uncharged, and a failed drain with no recovery starting is
+repeated. The induction also found that a one-cycle reset in the rewind
+step of the recovery left the V fill pointer at the commit point instead of
+zero, which is fixed as well.
 
 2.7 Sparse build
 ----------------

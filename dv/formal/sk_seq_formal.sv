@@ -396,14 +396,23 @@ module sk_seq_formal (
   // DMA write client
   // =========================================================================
   // The next write-out is taken after the read of the previous one; the
-  // retirements follow in order. A timeout abandons the write client.
+  // retirements follow in order. A timeout abandons the write client and
+  // its bursts. The units' clear abandons the write client only, so the
+  // bursts of a write-out already read still retire.
   always_ff @(posedge clk) begin
     if (rst | bus_timeout | unit_clear) begin
-      wo_owed     <= 1'b0;
+      wo_owed <= 1'b0;
+    end else if (wo_hs) begin
+      wo_owed <= 1'b1;
+    end else if (wo_read_done) begin
+      wo_owed <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst | bus_timeout) begin
       retire_owed <= 5'd0;
     end else begin
-      if (wo_hs) wo_owed <= 1'b1;
-      else if (wo_read_done) wo_owed <= 1'b0;
       retire_owed <= retire_owed + {4'd0, wo_read_done} - {4'd0, wo_retired};
     end
   end
@@ -412,7 +421,14 @@ module sk_seq_formal (
   always_comb begin
     assume (~wo_ready | ~wo_owed);
     assume (~wo_read_done | (wo_owed & ~bus_timeout & ~clear_q));
-    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout & ~clear_q));
+    assume (~wo_retired | ((retire_owed != 5'd0) & ~bus_timeout));
+  end
+
+  // No job is offered while a write-out of the job before is still read
+  // or has to retire. The block does not ensure this after a job that the
+  // stall bound ended (known issue seq_retire_after_stall).
+  always_comb begin
+    assume (~job_valid | ((retire_owed == 5'd0) & ~wo_owed));
   end
 `endif
 
@@ -438,7 +454,7 @@ module sk_seq_formal (
   wire  dr_hs = dr_valid & dr_ready;
 
   always_ff @(posedge clk) begin
-    if (rst | unit_clear) begin
+    if (rst) begin
       vf_owed <= 1'b0;
       dr_owed <= 1'b0;
     end else begin
@@ -450,11 +466,11 @@ module sk_seq_formal (
   end
 
   // The transform, the output unit and the write client hold their ready
-  // low from the cycle after a clear, and a cleared output unit sends no
-  // done
+  // low from the cycle after a clear. A fill or drain already taken may
+  // still answer, and its reports may still come.
 `ifndef WALK_ONLY
   always_comb begin
-    assume (~clear_q | (~vf_ready & ~dr_ready & ~wo_ready & ~dr_done));
+    assume (~clear_q | (~vf_ready & ~dr_ready & ~wo_ready));
   end
 `endif
 
@@ -551,11 +567,7 @@ module sk_seq_formal (
   // =========================================================================
   // End of the walk
   // =========================================================================
-  // The largest layer of the proof, pad 1 and 18x18 with two k-groups,
-  // ends its walk within the depth of the walk task
-  wire largest_layer = (u_seq.cfg_pad == 1'b1) & (u_seq.cfg_h == SK_DIM_W'(H_MAX)) &
-      (u_seq.cfg_w == SK_DIM_W'(W_MAX)) & (u_seq.cfg_k == SK_K_W'(K_MAX));
-
+  // A walk of two or more passes ends within the depth of the walk task
   logic [5:0] walk_pushes;
 
   always_ff @(posedge clk) begin
@@ -720,8 +732,6 @@ module sk_seq_formal (
       `SK_INVARIANT(~u_seq.job_ready_reg | unit_clear);
       `SK_INVARIANT((seq_state != 3'd4) | abandoned);
       `SK_INVARIANT(~unit_clear | (seq_state == 3'd0) | (seq_state == 3'd1));
-    end
-    if (~rst & (seq_state != 3'd0)) begin
       `SK_INVARIANT(~wo_owed | (p_wo != p_wo_rd));
       `SK_INVARIANT(retire_owed <= {1'b0, p_wo_rd - p_retire});
     end
@@ -854,6 +864,9 @@ module sk_seq_formal (
       assert (~pick_written | (pick_unsent == 16'd0));
       assert (~pick_written | pick_pushed);
     end
+`ifdef ONCE_COVER
+    cover (~rst & pick_written);
+`endif
     if (~rst & wo_valid_q) begin
       assert (u_seq.u_pass.wo_tile_y_reg == u_seq.u_pass.wo_ring_ty);
       assert (u_seq.u_pass.wo_tile_x_reg == u_seq.u_pass.wo_ring_tx);

@@ -127,12 +127,12 @@ Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, Verible
 and Python 3.11 with NumPy, onnx 1.24.0, onnxruntime 1.32.0 and pytest are needed. `.ci/run`
 installs the Python packages, checks the tools and runs the test command:
 
-    make lint elab test mutants-ci
+    make lint elab test mutants-ci formal
 
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
-`make formal` also needs SymbiYosys with yices and yosys-abc.
+`make formal` also needs SymbiYosys with yices, bitwuzla and yosys-abc.
 
 | Target | What it runs |
 |---|---|
@@ -144,7 +144,8 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its test, with the tally; the top-level rows of each build share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
-| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6). Any failed, timed-out or undecided task fails the target. Order and fields (depths 40 and 48) and retry (depth 32, short quiet time) pass, third is proved and reach_third is reached; stop, pipeline and rerun are undecided and once was not run, so the target fails and stays outside CI |
+| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 154 s of wall time on a shared machine with a load average near 23 |
+| `formal-extra` | The bounded order, fields and retry runs, and the stop-time and unbounded walk tasks, which are not decided (outside CI) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit (outside CI) |
 | `pnr` | Stock OpenROAD layout of the units under 40,000 cells and the sign-off check (outside CI) |
 | `xprop`, `netlist-sim`, `macros` | Reset from X in Icarus, a top-level test on a word-level netlist, and the macro count of the RAM wrappers (outside CI) |
