@@ -44,7 +44,10 @@ module sk_dma_chk (
     piece_beats,
     piece_first,
     piece_split,
-    piece_last
+    piece_last,
+    unit_clear,
+    wo_ready,
+    wo_read_done
 );
 
   `include "sk_defs.vh"
@@ -92,6 +95,9 @@ module sk_dma_chk (
   input logic [1:0] piece_first;
   input logic piece_split;
   input logic piece_last;
+  input logic unit_clear;
+  input logic wo_ready;
+  input logic wo_read_done;
 
   // =========================================================================
   // Outstanding transactions, counted on the bus
@@ -266,6 +272,14 @@ module sk_dma_chk (
       if (aw_hs) aw_len_q.push_back({1'b0, m_axi_awlen[3:0]} + 5'd1);
     end
   end
+
+  // =========================================================================
+  // Units' clear
+  // =========================================================================
+  // The sequencer's proof takes this as given of the write client
+  a_clear_write :
+  assert property (@(posedge clk) disable iff (rst)
+      unit_clear |=> !wo_ready && !wo_read_done);
 
 endmodule
 

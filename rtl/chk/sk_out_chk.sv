@@ -6,6 +6,7 @@ module sk_out_chk #(
 ) (
     clk,
     rst,
+    clear,
     cfg_conv1,
     dr_valid,
     dr_ready,
@@ -44,6 +45,7 @@ module sk_out_chk #(
 
   input logic clk;
   input logic rst;
+  input logic clear;
   input logic cfg_conv1;
   input logic dr_valid;
   input logic dr_ready;
@@ -280,6 +282,13 @@ module sk_out_chk #(
       {dr_ready, dr_done, dacc_rd_en, par_rd_en, stg_wr_en, stg_ck_rd_en, out_err_valid}
   ));
 
+  // =========================================================================
+  // Units' clear
+  // =========================================================================
+  // The sequencer's proof takes this as given of the output unit
+  a_clear_drain :
+  assert property (@(posedge clk) disable iff (rst) clear |=> !dr_ready);
+
 endmodule
 
 bind sk_out sk_out_chk #(
@@ -287,6 +296,7 @@ bind sk_out sk_out_chk #(
 ) u_out_chk (
     .clk             (clk),
     .rst             (rst),
+    .clear           (clear),
     .cfg_conv1       (cfg_conv1),
     .dr_valid        (dr_valid),
     .dr_ready        (dr_ready),

@@ -4,6 +4,7 @@
 module sk_xform_chk (
     clk,
     rst,
+    clear,
     vf_valid,
     vf_ready,
     vf_act_half,
@@ -36,6 +37,7 @@ module sk_xform_chk (
 
   input logic clk;
   input logic rst;
+  input logic clear;
   input logic vf_valid;
   input logic vf_ready;
   input logic vf_act_half;
@@ -193,11 +195,19 @@ module sk_xform_chk (
       {vf_ready, vf_done, act_rd_en, vb_wr_en, wrow_valid, xf_err_valid}
   ));
 
+  // =========================================================================
+  // Units' clear
+  // =========================================================================
+  // The sequencer's proof takes this as given of the transform
+  a_clear_fill :
+  assert property (@(posedge clk) disable iff (rst) clear |=> !vf_ready);
+
 endmodule
 
 bind sk_xform sk_xform_chk u_chk (
     .clk         (clk),
     .rst         (rst),
+    .clear       (clear),
     .vf_valid    (vf_valid),
     .vf_ready    (vf_ready),
     .vf_act_half (vf_act_half),
