@@ -968,7 +968,7 @@ Verilator build.
 
 The tasks of ``make formal`` are listed below. Every limit is SymbiYosys's
 own ``timeout``, and a run that reaches it fails. The times were taken from
-one ``make formal`` run, which took 154 s of wall time with two runs at a
+one ``make formal`` run, which took 159 s of wall time with two runs at a
 time on a shared machine with a load average near 23 on 8 cores.
 
 ===========  ============================================  ==========================
@@ -976,7 +976,7 @@ Task         Property                                      Form and result
 ===========  ============================================  ==========================
 pipeline     A write-out only of a committed pass; at      k-induction, depth 4,
              most two committed passes wait; no commit     smtbmc bitwuzla, limit
-             of a drain with an output-unit report or      600 s: proved (52 s)
+             of a drain with an output-unit report or      600 s: proved (60 s)
              after a stop; write-outs in commit order,
              each with the fields of its own drain; every
              V fill and drain is of a pass between the
@@ -986,20 +986,20 @@ pipeline     A write-out only of a committed pass; at      k-induction, depth 4,
              while the job runs
 once         No (tile, kb) is sent to write-out twice in   k-induction, depth 2,
              a job                                         smtbmc bitwuzla, limit
-                                                           600 s: proved (110 s)
+                                                           600 s: proved (114 s)
 third        A failure charged to a pass that already has  k-induction, depth 8,
              two stops the job in the next cycle           smtbmc yices, limit 600
-                                                           s: proved (12 s)
+                                                           s: proved (13 s)
 reach_third  Cover: a third failure of one pass after two  smtbmc yices, depth 32,
              reruns                                        short quiet time, limit
                                                            600 s: reached at step
-                                                           16 (55 s)
+                                                           16 (72 s)
 walk         No (tile, kb) is pushed twice in a job, and   abc bmc3, depth 22, job
              region offsets never overlap the region       states cut free, limit
-             origin                                        600 s: passes (41 s)
+             origin                                        600 s: passes (34 s)
 walk_end     Cover: a walk ends after two or more pushes   smtbmc yices, depth 22,
                                                            limit 600 s: reached at
-                                                           step 15 (13 s)
+                                                           step 15 (9 s)
 ===========  ============================================  ==========================
 
 The tasks of ``make formal-extra`` are listed below. They are outside CI,
@@ -1011,7 +1011,7 @@ Task         Property                                      Form and result
 order        As in pipeline, first three properties        abc bmc3, depth 40: passes
                                                            (56 s)
 fields       As in pipeline, write-out order and fields    abc bmc3, depth 48: passes
-                                                           (302 s)
+                                                           (306 s)
 retry        As in pipeline, retry bound                   abc bmc3, depth 32, short
                                                            quiet time: passes (64 s)
 stop         A stop reaches the idle state within 96       abc pdr: not run on this
@@ -1055,20 +1055,20 @@ The walk and walk_end tasks keep the walk and the layer setup, cut the next
 job state free and drop the neighbours' rules (``WALK_ONLY``). The job states
 may follow only the transitions of the sequencer's state machine, setup may
 end in the run state only with its ready, and only a job accept leaves the
-idle state for setup. No job is offered within 8 cycles of the accept before
-it, because the registers halt the queue after a failed job and fetch every
-descriptor from memory. Without that rule the walk task fails at step 13. A
-job stopped during its setup and a job accepted four cycles later leave setup
-on the first job's ready, which is the accept delayed through the five setup
-stages, and the walk pushes one pass twice. The block cannot reach this, and
-it is listed as seq_setup_spacing. The walk task is bounded. Its depth of 22
-cycles from reset holds whole walks of one-tile layers with two k-groups
-(walk_end reaches the end of such a walk at step 15) and the first passes of
-larger layers, but not the whole walk of a larger layer, so for those the once
-proof rests on ``a_push_once`` and ``a_push_aligned`` in the top-level tests
-(known issue formal_walk). Each added cycle of depth roughly doubles the run
-time, and abc pdr on the same model had not decided the two properties after
-20 minutes (walk_pdr, frame 21).
+idle state for setup. The walk task first failed at step 13. A job stopped
+during its setup and a job accepted four cycles later left setup on the first
+job's ready, which was the accept delayed through the five setup stages, and
+the walk pushed one pass twice. The registers never offer jobs that close
+together, but the setup now drops an older job's stages on every load, and the
+walk task passes with no rule on job spacing. The walk task is bounded. Its
+depth of 22 cycles from reset holds whole walks of one-tile layers with two
+k-groups (walk_end reaches the end of such a walk at step 15) and the first
+passes of larger layers, but not the whole walk of a larger layer, so for
+those the once proof rests on ``a_push_once`` and ``a_push_aligned`` in the
+top-level tests (known issue formal_walk). Each added cycle of depth roughly
+doubles the run time, and an abc pdr run on the walk model, made before the
+setup fix, had not decided the two properties after 20 minutes (walk_pdr,
+frame 21).
 
 The stop task is not decided (known issue formal_stop). The harness lets a
 scratchpad report come at any time and lets the DMA drop its idle signal

@@ -306,22 +306,6 @@ module sk_seq_formal (
     endcase
     assume ((walk_state_next <= 3'd5) & legal_next[walk_state_next]);
   end
-
-  // The registers halt the queue after a stop, and a job that ends OK runs
-  // longer than its setup, so no job is offered within the setup time of
-  // the one before. The setup's ready is a delayed copy of the accept, and
-  // a job accepted sooner would start on the ready of the one before.
-  logic [3:0] accept_age;
-
-  always_ff @(posedge clk) begin
-    if (rst) accept_age <= 4'd15;
-    else if (u_seq.job_accept) accept_age <= 4'd0;
-    else if (accept_age != 4'd15) accept_age <= accept_age + 1'b1;
-  end
-
-  always_comb begin
-    assume (~job_valid | (accept_age >= 4'd8));
-  end
 `endif
 
   // =========================================================================

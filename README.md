@@ -144,7 +144,7 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its test, with the tally; the top-level rows of each build share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
-| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 154 s of wall time on a shared machine with a load average near 23 |
+| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 159 s of wall time on a shared machine with a load average near 23 |
 | `formal-extra` | The bounded order, fields and retry runs, and the stop-time and unbounded walk tasks, which are not decided (outside CI) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit (outside CI) |
 | `pnr` | Stock OpenROAD layout of the units under 40,000 cells and the sign-off check (outside CI) |
