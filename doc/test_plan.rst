@@ -1003,25 +1003,28 @@ walk_end     Cover: a walk ends after two or more pushes   smtbmc yices, depth 2
 ===========  ============================================  ==========================
 
 The tasks of ``make formal-extra`` are listed below. They are outside CI,
-and their times were taken with ``make formal-<task>`` on the same machine.
+and their results and times were taken with ``make formal-<task>`` on the
+same machine and the same RTL.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
 ===========  ============================================  ==========================
 order        As in pipeline, first three properties        abc bmc3, depth 40: passes
-                                                           (56 s)
+                                                           (69 s)
 fields       As in pipeline, write-out order and fields    abc bmc3, depth 48: passes
-                                                           (306 s)
+                                                           (269 s)
 retry        As in pipeline, retry bound                   abc bmc3, depth 32, short
-                                                           quiet time: passes (64 s)
+                                                           quiet time: passes (59 s)
 stop         A stop reaches the idle state within 96       abc pdr: not run on this
              cycles in which no neighbour owes an answer   harness; a 25-minute run
              or reports a fault                            on the harness before it
                                                            timed out (known issue
                                                            formal_stop)
-walk_pdr     As walk, unbounded                            abc pdr: not decided after
-                                                           20 minutes, at frame 21
-                                                           (known issue formal_walk)
+walk_pdr     As walk, unbounded                            abc pdr, on the RTL before
+                                                           the setup fix: not decided
+                                                           after 20 minutes, at frame
+                                                           21 (known issue
+                                                           formal_walk)
 ===========  ============================================  ==========================
 
 The pipeline task reads the harness with ``INDUCTION`` defined, which adds the
