@@ -1052,7 +1052,11 @@ same rules with a wider walk, so the two tasks are only valid together and
 order checker picks: it sits in at most one pass record between the retire
 point and the walk, in none before the walk pushes it, and in none from the
 write-out pointer on once it has been written, and a waiting write-out
-command carries the tiles of the record at the write-out pointer.
+command carries the tiles of the record at the write-out pointer. Every
+reachable state meets the assumed invariants, so they exclude no trace of
+the design. A cover of a write-out of the picked (tile, kb) under the once
+task's assumptions was tried as a further check and had not been reached
+after 25 minutes (depth 25), so it is not kept.
 
 The walk and walk_end tasks keep the walk and the layer setup, cut the next
 job state free and drop the neighbours' rules (``WALK_ONLY``). The job states

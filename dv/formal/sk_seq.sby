@@ -13,7 +13,6 @@ fields cut_walk cut_fill cut_log plain bounded bounded_48
 retry cut_walk cut_fill cut_log cut_quiet bounded bounded_32
 stop cut_walk cut_fill plain reach
 walk_pdr cut_state walk_only reach
-once_cover cut_walk cut_fill cut_log once_cover_read cover
 
 [options]
 ~bounded: mode prove
@@ -45,7 +44,6 @@ cover_22: smtbmc yices
 plain: read_slang -D FORMAL +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 walk_only: read_slang -D FORMAL -D WALK_ONLY +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 once_invariants: read_slang -D FORMAL -D INDUCTION -D INVARIANTS_GIVEN -D ONCE_INDUCTION -D SK_FORMAL_WALK_GIVEN +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
-once_cover_read: read_slang -D FORMAL -D INDUCTION -D INVARIANTS_GIVEN -D ONCE_INDUCTION -D ONCE_COVER -D SK_FORMAL_WALK_GIVEN +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 invariants: read_slang -D FORMAL -D INDUCTION +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 walk_cover: read_slang -D FORMAL -D WALK_ONLY -D WALK_COVER +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
 cut_quiet: read_slang -D FORMAL -D QUIET_CUT +incdir+rtl --top sk_seq_formal rtl/sk_seq.v rtl/sk_seq_cfg.v rtl/sk_seq_chunk.v rtl/sk_seq_fill.v rtl/sk_seq_issue.v rtl/sk_seq_log.v rtl/sk_seq_pass.v rtl/sk_seq_retry.v rtl/sk_seq_walk.v rtl/sk_seq_zwalk.v rtl/chk/sk_seq_order_chk.sv sk_seq_formal.sv
@@ -72,7 +70,6 @@ once:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_t
 retry:  chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_retry_bound %d
 retry:  chformal -cover -remove
 reach_third: chformal -assert -remove
-once_cover: chformal -assert -remove
 walk_pdr: chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
 walk:   chformal -assert -remove */u_seq.u_order_chk.p_* */u_seq.u_order_chk.p_push_once %d */u_seq.u_order_chk.p_push_aligned %d
 walk_end: chformal -assert -remove

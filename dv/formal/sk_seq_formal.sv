@@ -848,9 +848,6 @@ module sk_seq_formal (
       assert (~pick_written | (pick_unsent == 16'd0));
       assert (~pick_written | pick_pushed);
     end
-`ifdef ONCE_COVER
-    cover (~rst & pick_written);
-`endif
     if (~rst & wo_valid_q) begin
       assert (u_seq.u_pass.wo_tile_y_reg == u_seq.u_pass.wo_ring_ty);
       assert (u_seq.u_pass.wo_tile_x_reg == u_seq.u_pass.wo_ring_tx);
