@@ -944,7 +944,7 @@ by these rules of the unit specification, written as assumptions:
   fill or drain already taken may still answer and report, and the bursts of a
   write-out already read still retire. ``a_clear_fill``, ``a_clear_drain`` and
   ``a_clear_write`` in the transform, output-unit and DMA checkers assert this
-  in simulation.
+  in simulation (known issue formal_clear_checks for the runs made).
 * No job is offered while a write-out of the job before is still being read or
   has to retire. The block does not ensure this after a job that the stall
   bound ended (known issue seq_retire_after_stall).
