@@ -239,7 +239,14 @@ dv/unit/seq                            Sequencer with stub neighbours: every V f
                                        waiting for the write client. The transform
                                        stub keeps the V fill timing (vf_near, two
                                        fills in flight, tagged reports), and no V
-                                       read may meet the writes of a fill
+                                       read may meet the writes of a fill. In the
+                                       sparse build the walker stub holds a running
+                                       and a waiting command and returns each tag
+                                       with its done; a dropped chunk command
+                                       followed by answered ones, for a first chunk
+                                       and for a last chunk answered by the next
+                                       pass's first, gives one lost-command entry at
+                                       the next done, well inside the bound
 dv/unit/sparse_dec                     Sparse decoder against streams packed by the
                                        model from random U: 40 random 3x3 layers (C
                                        1 to 300, K 1 to 80, occupancy 10% to 90%,

@@ -605,15 +605,48 @@ waits in the cluster, and the done bound of section 3.4 runs on the older. A
 command raised but not yet taken is withdrawn when the sequencer leaves the
 run state, because a rewind or the job end follows.
 
+Every command carries a one-bit tag (``sw_tag``) that toggles with each
+command taken, and its ``sw_done`` returns the tag (``sw_done_tag``). The
+sequencer compares the returned tag with that of its oldest open command and
+acts as listed below, so that one fault gives one log entry. A loss is
+reported with source 26 and syndrome 3 and charged to the pass of the older
+command.
+
+==========================================  ===================================
+Event                                       Action
+==========================================  ===================================
+Done with the oldest command's tag          The oldest command is answered
+Done with the other tag, two commands open  The older command was dropped. It
+                                            is reported lost, and both
+                                            commands are closed
+Done with the other tag, one command open   The done is stale. The open
+                                            command is reported lost and held
+                                            open, its next done closes it
+                                            whatever the tag, and no command
+                                            is raised until it closes
+No done within SK_DONE_BOUND cycles of the  The oldest command is reported
+oldest command                              lost, and every open command is
+                                            closed
+Done with no command open                   Ignored
+==========================================  ===================================
+
+A loss that meets a lost V fill or drain report in the same cycle is
+reported in the next cycle, with the pass it had. The recovery then waits
+until no command is open and the quiet time has passed, and rewinds to the
+commit point, which the pass of the younger command is behind. A dropped
+last chunk cannot let its pass commit, because the done of the next command
+is compared 2 cycles after that command's last bank read, long before its
+``cl_pass_done`` (25 cycles later) could start a drain. The tag is cleared
+only by reset, so the first command after a rewind or a job start never
+shares the tag of the last command taken before it.
+
 A load that ends with ``sd_err`` stops the job with status 0x07 (BAD_WEIGHTS)
 and no suspect, log entry or ERR_ADDR change. V, weight bank and block list
 double errors are charged to ``cl_rd_pass``. A weight bank or block list
 double error sends ``sd_again`` in step 3 of the recovery, after the other
 refetches and before the rewind. The decoder then reloads the k-group, or
-rebuilds only the failing lists (section 4.14). A chunk command that is not
-answered within SK_DONE_BOUND cycles is a lost command (source 26, syndrome
-3), and so is a decoder load that does not end within 16,384 cycles (syndrome
-4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
+rebuilds only the failing lists (section 4.14). A decoder load that does not
+end within 16,384 cycles is a lost load (source 26, syndrome 4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
 when every block goes to one array. A lost load is charged to the pass at the
 commit point and reloaded.
 
@@ -1259,7 +1292,9 @@ after the last bank read of the running command in any array, so the
 cluster never holds two commands in one pipeline stage and a pass never
 waits for the slowest array of another. Each command is answered with one
 ``sw_done`` pulse once every array has read the bank words of its last block
-of the chunk, in the order taken.
+of the chunk, in the order taken. The cluster holds ``sw_tag`` with the
+command in both places and returns it on ``sw_done_tag`` with the done
+(section 3.5).
 
 Each array keeps a queue of 4 list entries read ahead of its walk. An entry
 belongs to the chunk when its cb shifted right by 3 equals ``sw_chunk``. The

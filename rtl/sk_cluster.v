@@ -42,7 +42,9 @@ module sk_cluster (
     sw_v_half,
     sw_acc_half,
     sw_pass,
+    sw_tag,
     sw_done,
+    sw_done_tag,
     cl_stop,
     cl_busy,
     sd_len,
@@ -125,7 +127,9 @@ module sk_cluster (
   input wire sw_v_half;
   input wire sw_acc_half;
   input wire [SK_PASS_W-1:0] sw_pass;
+  input wire sw_tag;
   output wire sw_done;
+  output wire sw_done_tag;
   input wire cl_stop;
   output wire cl_busy;
   input wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
@@ -413,6 +417,7 @@ module sk_cluster (
 
       assign sw_ready = 1'b0;
       assign sw_done = 1'b0;
+      assign sw_done_tag = 1'b0;
       assign bl_rd_en = {SK_NARR{1'b0}};
       assign bl_rd_addr = {(SK_NARR * SK_BL_AW) {1'b0}};
       assign wb_rd_en = {SK_NARR{1'b0}};
@@ -426,7 +431,7 @@ module sk_cluster (
 
       /* verilator lint_off UNUSEDSIGNAL */  // the chunk command and its ports exist for the sparse build only
       wire unused_sparse = ^{sw_valid, sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half,
-                             sw_acc_half, sw_pass, sd_len, bl_rd_data, wb_rd_data, cl_stop,
+                             sw_acc_half, sw_pass, sw_tag, sd_len, bl_rd_data, wb_rd_data, cl_stop,
                              bl_wr_en};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_sparse
@@ -450,6 +455,9 @@ module sk_cluster (
       reg                   cmd_v_half_reg;
       reg                   cmd_acc_half_reg;
       reg  [ SK_PASS_W-1:0] cmd_pass_reg;
+      reg                   cmd_tag_reg;
+      reg                   end_tag_reg;
+      reg                   done_tag_reg;
 
       reg                   next_valid_reg;
       reg                   next_first_reg;
@@ -459,6 +467,7 @@ module sk_cluster (
       reg                   next_v_half_reg;
       reg                   next_acc_half_reg;
       reg  [ SK_PASS_W-1:0] next_pass_reg;
+      reg                   next_tag_reg;
 
       wire [   SK_NARR-1:0] walk_finish;
       wire [   SK_NARR-1:0] walk_rd_en;
@@ -478,6 +487,7 @@ module sk_cluster (
 
       assign sw_ready = ~rst & ~next_valid_reg;
       assign sw_done  = done_reg;
+      assign sw_done_tag = done_tag_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -512,6 +522,7 @@ module sk_cluster (
           next_v_half_reg   <= sw_v_half;
           next_acc_half_reg <= sw_acc_half;
           next_pass_reg     <= sw_pass;
+          next_tag_reg      <= sw_tag;
         end
         if (start_now) begin
           cmd_last_reg     <= next_last_reg;
@@ -520,6 +531,18 @@ module sk_cluster (
           cmd_v_half_reg   <= next_v_half_reg;
           cmd_acc_half_reg <= next_acc_half_reg;
           cmd_pass_reg     <= next_pass_reg;
+          cmd_tag_reg      <= next_tag_reg;
+        end
+      end
+
+      // The done returns the tag of the command that ended
+      always @(posedge clk) begin
+        if (rst) begin
+          end_tag_reg  <= 1'b0;
+          done_tag_reg <= 1'b0;
+        end else begin
+          if (chunk_end) end_tag_reg <= cmd_tag_reg;
+          done_tag_reg <= end_tag_reg;
         end
       end
 

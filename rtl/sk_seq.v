@@ -160,7 +160,9 @@ module sk_seq #(
     sw_v_half,
     sw_acc_half,
     sw_pass,
+    sw_tag,
     sw_done,
+    sw_done_tag,
     cl_rd_pass
 );
 
@@ -370,7 +372,9 @@ module sk_seq #(
   output wire sw_v_half;
   output wire sw_acc_half;
   output wire [SK_PASS_W-1:0] sw_pass;
+  output wire sw_tag;
   input wire sw_done;
+  input wire sw_done_tag;
   input wire [SK_PASS_W-1:0] cl_rd_pass;
 
   // =========================================================================
@@ -1028,11 +1032,12 @@ module sk_seq #(
       assign sw_v_half       = 1'b0;
       assign sw_acc_half     = 1'b0;
       assign sw_pass         = {SK_PASS_W{1'b0}};
+      assign sw_tag          = 1'b0;
 
       // The list walker ports exist in both builds so that the top level
       // wires them alike
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_sparse = &{1'b0, sw_ready, sw_done, cl_rd_pass};
+      wire unused_sparse = &{1'b0, sw_ready, sw_done, sw_done_tag, cl_rd_pass};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_sparse
       sk_seq_chunk u_chunk (
@@ -1064,7 +1069,9 @@ module sk_seq #(
           .sw_v_half  (sw_v_half),
           .sw_acc_half(sw_acc_half),
           .sw_pass    (sw_pass),
-          .sw_done    (sw_done)
+          .sw_tag     (sw_tag),
+          .sw_done    (sw_done),
+          .sw_done_tag(sw_done_tag)
       );
 
       // The arrays run a chunk while its command is open. The V, bank and

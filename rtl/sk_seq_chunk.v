@@ -30,7 +30,9 @@ module sk_seq_chunk (
     sw_v_half,
     sw_acc_half,
     sw_pass,
-    sw_done
+    sw_tag,
+    sw_done,
+    sw_done_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -69,7 +71,9 @@ module sk_seq_chunk (
   output wire sw_v_half;
   output wire sw_acc_half;
   output wire [SK_PASS_W-1:0] sw_pass;
+  output wire sw_tag;
   input wire sw_done;
+  input wire sw_done_tag;
 
   // =========================================================================
   // Chunk walk
@@ -89,6 +93,10 @@ module sk_seq_chunk (
   reg [SEQ_W-1:0] v_rel_reg;
   reg [SEQ_W-1:0] v_near_seq_reg;
   reg [SK_DONE_BOUND_W-1:0] age_reg;
+  reg tag_reg;
+  reg held_reg;
+  reg owe_reg;
+  reg [SK_PASS_W-1:0] owe_pass_reg;
 
   reg sw_valid_reg;
   reg sw_first_reg;
@@ -110,14 +118,35 @@ module sk_seq_chunk (
   wire sw_accept = sw_valid_reg & sw_ready;
 
   // Up to two commands are open, the one the walkers run and the one waiting
-  // behind it, and the bound runs on the older. A late done after a lost
-  // command is dropped. A loss waits while another progress report takes
-  // the log in the same cycle.
+  // behind it, and the bound runs on the older. Every command taken carries
+  // the tag in tag_reg, which toggles per command, and its done returns it.
+  // A done with the other tag ends the younger command of two, so the older
+  // was dropped. With one open it is stale, and the open command is held,
+  // answered by its next done whatever the tag. Either case is one loss of
+  // the older command, and so is the bound, which ends every open command.
+  // A loss waits while another progress report takes the log in the same
+  // cycle.
   wire open_any = (open_reg != 2'd0);
+  wire open_one = (open_reg == 2'd1);
   wire age_end = (age_reg == SK_DONE_BOUND[SK_DONE_BOUND_W-1:0] - 1'b1);
   wire done_now = open_any & sw_done;
-  wire lost_now = open_any & ~sw_done & age_end & ~lost_hold;
-  wire answered = done_now | lost_now;
+  wire oldest_tag = tag_reg ^ open_one;
+  wire wrong = done_now & (sw_done_tag != oldest_tag) & ~held_reg;
+  wire late = open_any & ~sw_done & age_end;
+  wire detect = wrong | late;
+  wire lost_now = (detect | owe_reg) & ~lost_hold;
+
+  // Commands closed in this cycle: every open one at the bound or at a
+  // wrong done of the younger, none at a stale done, else one per done
+  reg [1:0] close;
+
+  always @(*) begin
+    if (late | (wrong & ~open_one)) close = open_reg;
+    else if (wrong) close = 2'd0;
+    else close = {1'b0, done_now};
+  end
+
+  wire [1:0] remain = open_reg - close;
 
   // =========================================================================
   // Command decision
@@ -134,8 +163,8 @@ module sk_seq_chunk (
   wire v_ready = (v_ahead < v_filled);
   wire acc_ready = (acc_ahead < 2);
 
-  wire raise = ~halt & cur_valid_reg & ~sw_valid_reg & (open_reg != 2'd2) & wt_ready & v_ready &
-      acc_ready;
+  wire raise = ~halt & cur_valid_reg & ~sw_valid_reg & (open_reg != 2'd2) & ~held_reg & ~owe_reg &
+      wt_ready & v_ready & acc_ready;
   wire load = ~halt & ~cur_valid_reg & pass_ready;
 
   assign rd_ptr = load_ptr_reg[RING_AW-1:0];
@@ -188,9 +217,9 @@ module sk_seq_chunk (
       if (raise) sw_valid_reg <= 1'b1;
       else if (sw_ready | halt) sw_valid_reg <= 1'b0;
 
-      open_reg <= open_reg + {1'b0, sw_accept} - {1'b0, answered};
+      open_reg <= remain + {1'b0, sw_accept};
 
-      if (answered) v_rel_reg <= v_rel_reg + 1'b1;
+      v_rel_reg <= v_rel_reg + close;
       if (vf_near) v_near_seq_reg <= v_near_seq_reg + 1'b1;
     end
   end
@@ -208,9 +237,9 @@ module sk_seq_chunk (
   end
 
   always @(posedge clk) begin
-    if (sw_accept & (~open_any | (answered & (open_reg == 2'd1)))) begin
+    if (sw_accept & (remain == 2'd0)) begin
       old_pass_reg <= sw_pass_reg;
-    end else if (answered) begin
+    end else if ((close == 2'd1) & (remain == 2'd1)) begin
       old_pass_reg <= young_pass_reg;
     end
     if (sw_accept) begin
@@ -219,11 +248,37 @@ module sk_seq_chunk (
   end
 
   always @(posedge clk) begin
-    if (rst | start | rewind | ~open_any | answered) begin
+    if (rst | start | rewind | ~open_any | detect | (close != 2'd0)) begin
       age_reg <= {SK_DONE_BOUND_W{1'b0}};
     end else if (~age_end) begin
       age_reg <= age_reg + 1'b1;
     end
+  end
+
+  // Command tag and loss state. The tag is not restarted by a rewind or a
+  // job start, so a done that arrives after either cannot carry the tag of
+  // the first command that follows.
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_reg <= 1'b0;
+    end else if (sw_accept) begin
+      tag_reg <= ~tag_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | start | rewind) begin
+      held_reg <= 1'b0;
+      owe_reg  <= 1'b0;
+    end else begin
+      if (wrong & open_one) held_reg <= 1'b1;
+      else if (remain == 2'd0) held_reg <= 1'b0;
+      owe_reg <= (detect | owe_reg) & lost_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (detect & ~owe_reg) owe_pass_reg <= old_pass_reg;
   end
 
   assign sw_valid    = sw_valid_reg;
@@ -234,10 +289,11 @@ module sk_seq_chunk (
   assign sw_v_half   = sw_v_half_reg;
   assign sw_acc_half = sw_acc_half_reg;
   assign sw_pass     = sw_pass_reg;
+  assign sw_tag      = tag_reg;
 
   assign v_rel_seq   = v_rel_reg;
-  assign busy        = sw_valid_reg | open_any;
+  assign busy        = sw_valid_reg | open_any | owe_reg;
   assign lost        = lost_now;
-  assign lost_pass   = old_pass_reg;
+  assign lost_pass   = owe_reg ? owe_pass_reg : old_pass_reg;
 
 endmodule

@@ -364,7 +364,9 @@ module sk_top #(
   wire                                 sw_v_half;
   wire                                 sw_acc_half;
   wire [                SK_PASS_W-1:0] sw_pass;
+  wire                                 sw_tag;
   wire                                 sw_done;
+  wire                                 sw_done_tag;
   wire [                SK_PASS_W-1:0] cl_rd_pass;
   wire                                 svb_rd_half;
   wire [                  SK_NARR-1:0] svb_rd_en;
@@ -615,7 +617,9 @@ module sk_top #(
       .sw_v_half       (sw_v_half),
       .sw_acc_half     (sw_acc_half),
       .sw_pass         (sw_pass),
+      .sw_tag          (sw_tag),
       .sw_done         (sw_done),
+      .sw_done_tag     (sw_done_tag),
       .cl_rd_pass      (cl_rd_pass)
   );
 
@@ -941,7 +945,9 @@ module sk_top #(
       .sw_v_half       (sw_v_half),
       .sw_acc_half     (sw_acc_half),
       .sw_pass         (sw_pass),
+      .sw_tag          (sw_tag),
       .sw_done         (sw_done),
+      .sw_done_tag     (sw_done_tag),
       .cl_stop         (dma_stop),
       .cl_busy         (cl_busy),
       .cl_rd_pass      (cl_rd_pass),

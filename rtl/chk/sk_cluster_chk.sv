@@ -23,7 +23,9 @@ module sk_cluster_chk (
     cl_err_slot,
     sw_valid,
     sw_ready,
+    sw_tag,
     sw_done,
+    sw_done_tag,
     sacc_rd_en,
     sacc_wr_en
 );
@@ -63,7 +65,9 @@ module sk_cluster_chk (
   input logic [SK_SLOT_W-1:0] cl_err_slot;
   input logic sw_valid;
   input logic sw_ready;
+  input logic sw_tag;
   input logic sw_done;
+  input logic sw_done_tag;
   input logic [SK_NARR-1:0] sacc_rd_en;
   input logic [SK_NARR-1:0] sacc_wr_en;
 
@@ -227,14 +231,23 @@ module sk_cluster_chk (
   // Chunk commands (sparse build)
   // ===========================================================================
   // At most two commands are open, one running and one waiting, and each
-  // sw_done ends the older.
+  // sw_done ends the older and returns its tag.
   logic [1:0] chunk_open;
+  logic [1:0] chunk_tag;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       chunk_open <= 2'd0;
     end else begin
       chunk_open <= chunk_open + 2'(sw_valid && sw_ready) - 2'(sw_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sw_done) chunk_tag[0] <= chunk_tag[1];
+    if (sw_valid && sw_ready) begin
+      if (chunk_open == 2'd0 || (chunk_open == 2'd1 && sw_done)) chunk_tag[0] <= sw_tag;
+      else chunk_tag[1] <= sw_tag;
     end
   end
 
@@ -245,6 +258,9 @@ module sk_cluster_chk (
 
   a_sw_done_in_chunk :
   assert property (@(posedge clk) disable iff (rst) sw_done |-> chunk_open != 2'd0);
+
+  a_sw_done_tag :
+  assert property (@(posedge clk) disable iff (rst) sw_done |-> sw_done_tag == chunk_tag[0]);
 
   // The waiting command starts in the cycle after the last bank read and
   // frees its place one cycle before the done of the command that ended
@@ -310,7 +326,9 @@ bind sk_cluster sk_cluster_chk #(
     .cl_err_slot   (cl_err_slot),
     .sw_valid      (sw_valid),
     .sw_ready      (sw_ready),
+    .sw_tag        (sw_tag),
     .sw_done       (sw_done),
+    .sw_done_tag   (sw_done_tag),
     .sacc_rd_en    (sacc_rd_en),
     .sacc_wr_en    (sacc_wr_en)
 );

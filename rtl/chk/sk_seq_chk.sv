@@ -102,7 +102,9 @@ module sk_seq_chk #(
     sw_v_half,
     sw_acc_half,
     sw_pass,
+    sw_tag,
     sw_done,
+    sw_done_tag,
     lost_drain,
     commit,
     recovering,
@@ -224,7 +226,9 @@ module sk_seq_chk #(
   input logic sw_v_half;
   input logic sw_acc_half;
   input logic [SK_PASS_W-1:0] sw_pass;
+  input logic sw_tag;
   input logic sw_done;
+  input logic sw_done_tag;
   input logic lost_drain;
 
   // =========================================================================
@@ -581,22 +585,58 @@ module sk_seq_chk #(
   wire sw_hs = sw_valid && sw_ready;
   logic sd_open;
   logic [1:0] sw_open;
-  logic sw_open_any;
+  logic [1:0] sw_tags;
+  logic sw_held;
+  logic sw_last_tag;
+  logic sw_taken;
+  logic [SK_DONE_BOUND_W-1:0] sw_age;
+
+  // Tags of the open commands, oldest in bit 0. A done with the oldest tag
+  // ends it, and a done with the younger tag ends both, the older lost. A
+  // done with neither tag leaves the one open command held, and a held
+  // command is ended by its next done. The bound, SK_DONE_BOUND cycles with
+  // no done from the oldest, ends every open command.
+  wire sw_done_open = sw_done && sw_open != 2'd0;
+  wire sw_wrong = sw_done_open && !sw_held && sw_done_tag != sw_tags[0];
+  wire sw_bound = sw_open != 2'd0 && !sw_done && sw_age == SK_DONE_BOUND_W'(SK_DONE_BOUND - 1);
 
   always_ff @(posedge clk) begin
     if (rst || job_hs) begin
       sd_open <= 1'b0;
-      sw_open <= 2'd0;
-      sw_open_any <= 1'b0;
     end else begin
       if (sd_hs) sd_open <= 1'b1;
       else if (sd_done || load_lost || dma_stop) sd_open <= 1'b0;
-      // Counted as the sequencer counts them, which forgets its commands at
-      // a rewind and drops a done that finds none open
-      if (rewind) sw_open <= 2'd0;
-      else sw_open <= sw_open + 2'(sw_hs) - 2'((sw_done || chunk_lost) && sw_open != 2'd0);
-      if (sw_hs) sw_open_any <= 1'b1;
-      else if (sw_done || chunk_lost) sw_open_any <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] left;
+    if (sw_wrong) left = (sw_open == 2'd1) ? 2'd1 : 2'd0;
+    else if (sw_done_open) left = sw_open - 2'd1;
+    else if (sw_bound) left = 2'd0;
+    else left = sw_open;
+    if (rst) begin
+      sw_open  <= 2'd0;
+      sw_held  <= 1'b0;
+      sw_taken <= 1'b0;
+      sw_age   <= '0;
+    end else if (rewind || job_hs) begin
+      sw_open <= 2'd0;
+      sw_held <= 1'b0;
+      sw_age  <= '0;
+    end else begin
+      if (sw_wrong && sw_open == 2'd1) sw_held <= 1'b1;
+      else if (left == 2'd0) sw_held <= 1'b0;
+      if (left == 2'd1 && sw_open == 2'd2) sw_tags[0] <= sw_tags[1];
+      if (sw_hs) begin
+        if (left == 2'd0) sw_tags[0] <= sw_tag;
+        else sw_tags[1] <= sw_tag;
+        sw_taken <= 1'b1;
+        sw_last_tag <= sw_tag;
+      end
+      sw_open <= left + 2'(sw_hs);
+      if (sw_open == 2'd0 || sw_wrong || sw_bound || left != sw_open) sw_age <= '0;
+      else if (!sw_bound) sw_age <= sw_age + 1'b1;
     end
   end
 
@@ -613,7 +653,7 @@ module sk_seq_chk #(
 
   a_sw_hold :
   assert property (@(posedge clk) disable iff (rst) sw_valid && !sw_ready |=> sw_valid && $stable(
-      {sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half, sw_acc_half, sw_pass}
+      {sw_first, sw_last, sw_chunk, sw_ntiles, sw_v_half, sw_acc_half, sw_pass, sw_tag}
   ));
 
   a_sd_one :
@@ -623,13 +663,26 @@ module sk_seq_chk #(
   a_sw_two :
   assert property (@(posedge clk) disable iff (rst) sw_hs |-> sw_open != 2'd2);
 
+  // Commands taken one after the other never share a tag, so the done of
+  // one can never answer the other
+  a_sw_tag_toggle :
+  assert property (@(posedge clk) disable iff (rst) sw_hs && sw_taken |-> sw_tag != sw_last_tag);
+
+  // A done that is not the oldest command's reports the loss at once,
+  // unless another progress report holds the log in that cycle
+  a_sw_wrong_lost :
+  assert property (@(posedge clk) disable iff (rst) sw_wrong |-> chunk_lost || lost_valid);
+
+  a_sw_bound_lost :
+  assert property (@(posedge clk) disable iff (rst) sw_bound |-> chunk_lost || lost_valid);
+
   a_sw_fields :
   assert property (@(posedge clk) disable iff (rst)
     sw_valid |-> sw_ntiles != 3'd0 && sw_ntiles <= SK_SP_SLOTS[2:0] && sw_acc_half == sw_pass[0] &&
       (!sw_first || sw_chunk == '0));
 
   a_sparse_quiet :
-  assert property (@(posedge clk) disable iff (rst) rewind |-> !sw_valid && !sw_open_any);
+  assert property (@(posedge clk) disable iff (rst) rewind |-> !sw_valid && sw_open == 2'd0);
 
   a_sparse_stop :
   assert property (@(posedge clk) disable iff (rst) dma_stop |-> !sd_valid && !$rose(sw_valid));
@@ -745,7 +798,9 @@ bind sk_seq sk_seq_chk #(
     .sw_v_half     (sw_v_half),
     .sw_acc_half   (sw_acc_half),
     .sw_pass       (sw_pass),
+    .sw_tag        (sw_tag),
     .sw_done       (sw_done),
+    .sw_done_tag   (sw_done_tag),
     .lost_drain    (lost_drain),
     .commit        (pass_commit),
     .recovering    (recovering),

@@ -38,7 +38,9 @@ module tb_cluster_sparse;
   logic                               sw_v_half;
   logic                               sw_acc_half;
   logic [              SK_PASS_W-1:0] sw_pass;
+  logic                               sw_tag;
   wire                                sw_done;
+  wire                                sw_done_tag;
   logic [  SK_NARR*SK_BLKCNT_W-1:0]   sd_len;
   wire  [                SK_NARR-1:0] bl_rd_en;
   wire  [       SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
@@ -119,7 +121,9 @@ module tb_cluster_sparse;
       .sw_v_half      (sw_v_half),
       .sw_acc_half    (sw_acc_half),
       .sw_pass        (sw_pass),
+      .sw_tag         (sw_tag),
       .sw_done        (sw_done),
+      .sw_done_tag    (sw_done_tag),
       .cl_stop        (cl_stop),
       .cl_busy        (cl_busy),
       .sd_len         (sd_len),
@@ -511,6 +515,7 @@ module tb_cluster_sparse;
   int done_count = 0;
   int sw_done_cycle = 0;
   int cmd_count = 0;
+  int done_tag_bad = 0;
 
   function automatic void tag_command(int n, int chunk, int ntiles);
     for (int array = 0; array < SK_NARR; array++) begin
@@ -584,6 +589,7 @@ module tb_cluster_sparse;
         pass_done_cycle <= cycle;
       end
       if (sw_done) begin
+        if (sw_done_tag != done_count[0]) done_tag_bad++;
         cmd_done[done_count] = cycle;
         done_count++;
         sw_done_cycle <= cycle;
@@ -653,6 +659,7 @@ module tb_cluster_sparse;
     sw_v_half   <= v_half;
     sw_acc_half <= acc_half;
     sw_pass     <= SK_PASS_W'(pass_id);
+    sw_tag      <= cmd_count[0];
     @(posedge clk);
     while (!sw_ready) @(posedge clk);
     take_cycle = cycle;
@@ -819,6 +826,7 @@ module tb_cluster_sparse;
     sw_v_half   <= v_half;
     sw_acc_half <= acc_half;
     sw_pass     <= SK_PASS_W'(pass_id);
+    sw_tag      <= cmd_count[0];
     @(posedge clk);
     while (!sw_ready) @(posedge clk);
     sw_valid <= 1'b0;
@@ -1126,6 +1134,7 @@ module tb_cluster_sparse;
     sw_v_half = 1'b0;
     sw_acc_half = 1'b0;
     sw_pass = '0;
+    sw_tag = 1'b0;
     sd_len = '0;
     cl_stop = 1'b0;
     bl_wr_en = '0;
@@ -1164,6 +1173,8 @@ module tb_cluster_sparse;
            "cl_rd_pass matched %0d of %0d returns, %0d reads outside a command",
            rd_pass_seen - rd_pass_bad, rd_pass_seen, rd_tag_bad));
     result(flips_made > 0, $sformatf("codeword flips corrected in the walk: %0d", flips_made));
+    result(done_tag_bad == 0, $sformatf("%0d of %0d sw_done with the tag of their command",
+                                        done_count - done_tag_bad, done_count));
     $display("blocks %0d in %0d chunk cycles", total_blocks, total_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

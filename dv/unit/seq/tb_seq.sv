@@ -151,7 +151,9 @@ module tb_seq #(
   wire                  sw_v_half;
   wire                  sw_acc_half;
   wire  [SK_PASS_W-1:0] sw_pass;
+  wire                  sw_tag;
   logic                 sw_done;
+  logic                 sw_done_tag;
   logic [SK_PASS_W-1:0] cl_rd_pass;
   logic                 sp_pass_done;
 
@@ -314,7 +316,9 @@ module tb_seq #(
       .sw_v_half         (sw_v_half),
       .sw_acc_half       (sw_acc_half),
       .sw_pass           (sw_pass),
+      .sw_tag            (sw_tag),
       .sw_done           (sw_done),
+      .sw_done_tag       (sw_done_tag),
       .cl_rd_pass        (cl_rd_pass)
   );
 

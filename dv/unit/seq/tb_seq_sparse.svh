@@ -95,9 +95,14 @@
   // ===========================================================================
   // The decoder answers a load after a random delay, with sd_err on the load
   // named by sd_err_load and no answer at all to the load named by
-  // sd_drop_load (loads of a job count from 0). A flush drops the load. The list walkers answer a
-  // chunk after a random delay, and the last chunk of a pass gives
-  // cl_pass_done CL_LAT cycles after its sw_done.
+  // sd_drop_load (loads of a job count from 0). A flush drops the load.
+  //
+  // The list walkers hold one running and one waiting command, as the
+  // cluster does: sw_ready is low while a command waits, and the waiting
+  // command starts when the running one ends. A command runs for a random
+  // time and is answered with sw_done and its tag, and the last chunk of a
+  // pass gives cl_pass_done CL_LAT cycles after its sw_done. A command taken
+  // while sw_drop is set is discarded and never answered.
   logic sd_busy;
   int sd_timer;
   int sd_err_load;
@@ -106,11 +111,20 @@
   bit sd_err_now;
   bit sd_drop_now;
   bit sw_drop;
-  bit sw_drop_now;
-  logic sw_busy;
+  longint sw_drop_cycle;
+  int sw_answered;
+  int sw_waits;
+  logic sw_run;
   int sw_timer;
-  logic sw_open_last;
-  logic sw_open_half;
+  logic sw_run_last;
+  logic sw_run_half;
+  logic sw_run_tag;
+  logic sw_wait;
+  logic sw_wait_last;
+  logic sw_wait_half;
+  logic sw_wait_tag;
+  logic sw_done_last;
+  wire sw_busy = sw_run || sw_wait;
   longint sw_last_done[2];
   logic [CL_LAT:1] sp_last_pipe;
 
@@ -149,34 +163,60 @@
   end
 
   always @(posedge clk) begin
+    bit take;
+    bit finish;
+    bit start;
+    bit wait_next;
     if (rst) begin
-      sw_busy      <= 1'b0;
+      sw_run       <= 1'b0;
+      sw_wait      <= 1'b0;
       sw_done      <= 1'b0;
+      sw_done_tag  <= 1'b0;
+      sw_done_last <= 1'b0;
       sw_ready     <= 1'b0;
       sp_last_pipe <= '0;
       sp_pass_done <= 1'b0;
       sw_last_done = '{-100, -100};
     end else begin
-      sw_done      <= 1'b0;
-      sw_ready     <= !sw_busy && !(sw_valid && sw_ready) && ($urandom_range(99) < ready_pct);
-      sp_last_pipe <= {sp_last_pipe[CL_LAT-1:1], sw_done && sw_open_last};
+      take   = sw_valid && sw_ready;
+      finish = sw_run && sw_timer == 0;
+      start  = sw_wait && (!sw_run || finish);
+
+      sw_done      <= finish;
+      sw_done_last <= finish && sw_run_last;
+      sp_last_pipe <= {sp_last_pipe[CL_LAT-1:1], sw_done && sw_done_last};
       sp_pass_done <= sp_last_pipe[CL_LAT-1];
-      if (sw_valid && sw_ready) begin
-        sw_busy      <= 1'b1;
-        sw_timer     <= $urandom_range(SW_LAT_MAX, 4);
-        sw_open_last <= sw_last;
-        sw_open_half <= sw_v_half;
-        sw_drop_now = sw_drop;
-        sw_drop     = 1'b0;
-      end else if (sw_busy) begin
-        if (sw_timer == 0) begin
-          sw_busy <= 1'b0;
-          sw_done <= !sw_drop_now;
-          sw_last_done[sw_open_half] = cycle + 1;
-        end else begin
-          sw_timer <= sw_timer - 1;
-        end
+      if (finish) begin
+        sw_done_tag <= sw_run_tag;
+        sw_last_done[sw_run_half] = cycle + 1;
+        sw_answered++;
       end
+
+      if (start) begin
+        sw_run      <= 1'b1;
+        sw_timer    <= $urandom_range(SW_LAT_MAX, 4);
+        sw_run_last <= sw_wait_last;
+        sw_run_half <= sw_wait_half;
+        sw_run_tag  <= sw_wait_tag;
+      end else if (finish) begin
+        sw_run <= 1'b0;
+      end else if (sw_run) begin
+        sw_timer <= sw_timer - 1;
+      end
+
+      wait_next = sw_wait && !start;
+      if (take && sw_drop) begin
+        sw_drop = 1'b0;
+        sw_drop_cycle = cycle;
+      end else if (take) begin
+        if (sw_run && !finish) sw_waits++;
+        wait_next    = 1'b1;
+        sw_wait_last <= sw_last;
+        sw_wait_half <= sw_v_half;
+        sw_wait_tag  <= sw_tag;
+      end
+      sw_wait  <= wait_next;
+      sw_ready <= !wait_next && !take && ($urandom_range(99) < ready_pct);
     end
   end
 
@@ -336,7 +376,8 @@
                   vf_cb0 == 8 * j && vf_ncb == ncb, $sformatf(
               "sparse V fill of pass %0d chunk %0d: cb0 %0d, ncb %0d, %0d tiles", p, j, vf_cb0,
               vf_ncb, vf_ntiles));
-        watch(!(sw_busy && sw_open_half == vf_v_half) && cycle >= sw_last_done[vf_v_half] + 2,
+        watch(!(sw_run && sw_run_half == vf_v_half) && !(sw_wait && sw_wait_half == vf_v_half) &&
+                  cycle >= sw_last_done[vf_v_half] + 2,
               $sformatf("V fill into half %0d while a chunk may still read it", vf_v_half));
         if (p < passes.size()) begin
           if (j == 0) begin
@@ -366,7 +407,7 @@
                   (p >= passes.size() || sw_v_half == sp_fill_half[p][j%2]), $sformatf(
               "sparse chunk of pass %0d chunk %0d: chunk %0d first %0b last %0b, %0d tiles, pass %0d",
               p, j, sw_chunk, sw_first, sw_last, sw_ntiles, sw_pass));
-        watch(!sw_busy, "chunk command taken before the previous sw_done");
+        watch(!sw_wait, "chunk command taken while another waits");
         if (p < passes.size()) begin
           watch(sp_loads_done > sp_pass_kgroup[p] && sp_params_done > sp_pass_kgroup[p],
                 $sformatf("chunk of pass %0d before its k-group was loaded", p));
@@ -617,14 +658,34 @@
     $display("%s: stopped with %0d passes written", name, sp_writes);
   endtask
 
-  // The walkers never answer a chunk of pass p. The progress bound ends it,
-  // and the pass runs again from the commit point.
-  task automatic sp_lost_chunk(string name, int p);
+  // The walkers drop chunk j of pass p and answer the commands after it. The
+  // done of the next command carries the other tag, so the loss is reported
+  // at that done, well inside the progress bound, and is charged to pass p
+  // alone. The recovery reruns from the commit point. For the last chunk of
+  // a pass the next command answered is the next pass's first chunk.
+  task automatic sp_lost_chunk(string name, int p, int j);
+    longint lost_cycle;
+    int answered;
+    int taken;
     sp_start(20, 20, 1, 72, 80);
-    `WAIT_FOR(sp_sw_pass == p && !sw_busy)
+    `WAIT_FOR(sp_sw_pass == p && sp_sw_chunk == j)
     sw_drop = 1'b1;
     sp_fail[p] = 1'b1;
     fail_pending = 1'b1;
+    `WAIT_FOR(!sw_drop)
+    answered = sw_answered;
+    taken = sp_chunk_log.size();
+    `WAIT_FOR(dut.chunk_lost)
+    lost_cycle = cycle;
+    check(sp_chunk_log.size() > taken && sw_answered > answered &&
+              lost_cycle - sw_drop_cycle < SK_DONE_BOUND, $sformatf(
+          "%s: dropped at %0d, next command pass %0d chunk %0d answered, loss reported at %0d",
+          name, sw_drop_cycle, sp_chunk_log[taken].pass_idx, sp_chunk_log[taken].chunk, lost_cycle));
+    if (j + 1 == sp_chunks) begin
+      check(sp_chunk_log[taken].pass_idx == p + 1 && sp_chunk_log[taken].chunk == 0, $sformatf(
+            "%s: the command after the dropped one is pass %0d chunk %0d", name,
+            sp_chunk_log[taken].pass_idx, sp_chunk_log[taken].chunk));
+    end
     sp_check_ok(name, 1);
     sp_check_log(name, 0, p, 0, SK_SRC_SEQ, SK_KIND_ADDR, 3);
     check(sp_rewinds == 1 && sp_fills[p] == 2, $sformatf(
@@ -710,9 +771,12 @@
     sp_third_failure("sparse_third_failure", 2);
     sp_run_clean("sparse_after_third_failure", 9, 13, 0, 3, 70);
     sp_v_dbe("sparse_v_dbe", 7);
-    sp_lost_chunk("sparse_lost_chunk", 4);
+    sp_lost_chunk("sparse_lost_chunk", 4, 0);
+    sp_lost_chunk("sparse_lost_last_chunk", 6, 1);
     sp_lost_load("sparse_lost_load", 1);
     sp_run_clean("sparse_after_lost_load", 9, 13, 0, 3, 70);
     sp_abort_in_load("sparse_abort_in_load");
     sp_run_clean("sparse_after_abort", 20, 20, 1, 72, 80);
+    check(sw_waits > 0, "chunk commands taken while another ran");
+    $display("%0d chunk commands taken while another ran", sw_waits);
   endtask
