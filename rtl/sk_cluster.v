@@ -486,7 +486,7 @@ module sk_cluster (
       wire                  start_now = next_valid_reg & (~busy_reg | all_finish);
 
       assign sw_ready = ~rst & ~next_valid_reg;
-      assign sw_done  = done_reg;
+      assign sw_done = done_reg;
       assign sw_done_tag = done_tag_reg;
 
       always @(posedge clk) begin

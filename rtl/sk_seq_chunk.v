@@ -217,7 +217,7 @@ module sk_seq_chunk (
       if (raise) sw_valid_reg <= 1'b1;
       else if (sw_ready | halt) sw_valid_reg <= 1'b0;
 
-      open_reg <= remain + {1'b0, sw_accept};
+      open_reg  <= remain + {1'b0, sw_accept};
 
       v_rel_reg <= v_rel_reg + close;
       if (vf_near) v_near_seq_reg <= v_near_seq_reg + 1'b1;
