@@ -802,6 +802,7 @@ module tb_cluster_sparse;
   // checked, as the sequencer orders them.
   int half_user[2] = '{-1, -1};
   int release_cycle = -1;
+  realtime take_time = -1.0;
 
   task automatic stream_command(int chunk, bit first, bit last, int ntiles, bit acc_half,
                                 int pass_id, bit v_half, bit keep_v, bit at_release);
@@ -814,6 +815,11 @@ module tb_cluster_sparse;
       foreach (v_val[, p, cbl, s, i]) v_val[v_half][p][cbl][s][i] = int'($urandom_range(0, 2047)) + V_MIN;
     end
     ref_chunk(acc_half, chunk, ntiles, v_half);
+
+    // A command raised in the time step of the take of the one before was
+    // lost, so the next command is raised one edge later
+    if ($realtime == take_time) @(posedge clk);
+
     if (at_release) begin
       rst <= 1'b0;
       release_cycle = cycle;
@@ -830,6 +836,7 @@ module tb_cluster_sparse;
     @(posedge clk);
     while (!sw_ready) @(posedge clk);
     sw_valid <= 1'b0;
+    take_time = $realtime;
     cmd_take[cmd_count] = cycle;
     cmd_pass[cmd_count] = pass_id;
     tag_command(cmd_count, chunk, ntiles);
