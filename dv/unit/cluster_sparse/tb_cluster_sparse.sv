@@ -816,10 +816,11 @@ module tb_cluster_sparse;
     end
     ref_chunk(acc_half, chunk, ntiles, v_half);
 
-    // Verilator keeps the first of two non-blocking writes to one variable in
-    // one time step of a suspended process, so sw_valid cleared at a take and
-    // set again for the next command stayed low and that command was lost.
-    // The next command is therefore raised one edge after the take.
+    // The simulator keeps the first of two non-blocking writes to one
+    // variable in one time step of a suspended process, so sw_valid cleared
+    // at a take and set again for the next command stayed low and that
+    // command was lost. The next command is therefore raised one edge after
+    // the take.
     if ($realtime == take_time) @(posedge clk);
 
     if (at_release) begin
