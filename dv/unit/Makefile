@@ -83,7 +83,6 @@ cluster:
 # minutes at the default -Os, so it is compiled at -O0.
 cluster_sparse:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster_sparse \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(BUILD)/cluster_sparse rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_enc.v \
 	  rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
 	  rtl/chk/sk_cluster_chk.sv rtl/chk/sk_array_chk.sv dv/unit/cluster_sparse/tb_cluster_sparse.sv

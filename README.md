@@ -128,7 +128,7 @@ Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, Verible
 and Python 3.11 with NumPy, onnx 1.24.0, onnxruntime 1.32.0 and pytest are needed. `.ci/run`
 installs the Python packages, checks the tools and runs the test command:
 
-    make lint elab test mutants-ci formal
+    make lint elab test coverage formal mutants-ci
 
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
