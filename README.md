@@ -72,7 +72,7 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 1,911 and 253, missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (467 corrected, 1,220 detected and recovered, 313 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
-| Mutants killed | every row killed, or proved equivalent (at most two waived) | of the first 30 rows, 26 killed, 3 proved equivalent, 1 waived; of the 6 sparse rows, m39 proved equivalent and m34 to m38 not yet run (m33 left the table when its line was removed) | `make mutants-ci` |
+| Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
@@ -108,10 +108,12 @@ known-issues list gives the cause of each figure below 85%.
 | sk_out | 288,434 | 27,891 | 0 | +414 | +111 |
 | sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
 | sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
+| sk_sparse_dec (sparse build) | 54,958 | 8,397 | 7 | +1,476 | +751 |
+| sk_spad (sparse build) | 446,524 | 54,543 | 960 | +1,019 | +994 |
 
-The constraints hold no timing exception. The sk_regs, sk_seq and sk_dma rows were measured before the stop-to-idle changes of this version, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The sparse decoder, the sparse scratchpad and the sparse cluster have not been synthesized, so the timing of the whole present design is not established.
+The constraints hold no timing exception. The sk_regs, sk_seq and sk_dma rows were measured before the stop-to-idle changes of this version, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The two sparse rows were measured on the RTL of the previous landing, before the chunk command tag and the bank repair from the kept tables. The sparse cluster has not been synthesized, so the timing of the whole present design is not established.
 
-The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 728 in the sparse scratchpad before its V RAMs were merged. The merged V RAM (32 words of 208 bits) tiles into 8 macros per half, so the present sparse scratchpad should come to 984, a count that `make macros` has not confirmed.
+The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 728 in the sparse scratchpad before its V RAMs were merged. The synthesized sparse scratchpad holds 960 macros with the merged V RAM (32 words of 208 bits per half), as `make synth-sparse-sk_spad` counts them.
 
 `make pnr` takes each unit under 40,000 cells (sk_regs, sk_seq and the sparse decoder) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
 
