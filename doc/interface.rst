@@ -597,7 +597,10 @@ that committed before the stop finish their writes, write bursts already
 started finish with their data, and read data still arriving is accepted and
 dropped. When every outstanding transaction has been answered, the status is
 set. The bound from the stop to the status is the answer time of 16 reads and
-8 writes plus the write-out of two committed passes.
+8 writes plus the write-out of two committed passes. Commands that a unit
+inside the block has already taken are finished as well. In the sparse build
+these include the chunk commands that the arrays hold, at most two of up to
+256 array cycles each, and their array work adds to the bound.
 
 A job whose sequencer neither commits nor retires a pass and stays in one
 state for 131,072 cycles is stopped as for a FAULT, with SUSPECT 26 and no

@@ -31,6 +31,9 @@ module sk_seq_order_chk (
     dr_kb0,
     dr_nkb,
     dr_done,
+    sw_valid,
+    sw_ready,
+    sw_done,
     wo_valid,
     wo_ready,
     wo_stg_half,
@@ -105,6 +108,9 @@ module sk_seq_order_chk (
   input logic [SK_KB_W-1:0] dr_kb0;
   input logic [SK_NKB_W-1:0] dr_nkb;
   input logic dr_done;
+  input logic sw_valid;
+  input logic sw_ready;
+  input logic sw_done;
   input logic wo_valid;
   input logic wo_ready;
   input logic wo_stg_half;
@@ -465,25 +471,33 @@ module sk_seq_order_chk (
   // Counts the cycles of a stop in which no neighbour owes the sequencer an
   // answer or reports a fault. A command still waiting to be taken counts as
   // owed, since a stop lets a waiting V fill or drain be taken and finished.
-  // A timeout is left out, since it waits on a bus that need not answer.
+  // The chunk commands that the sparse cluster has taken are owed as well,
+  // because its walkers finish them after a stop. A timeout is left out,
+  // since it waits on a bus that need not answer.
   logic vf_owed;
   logic dr_owed;
+  logic [1:0] sw_owed;
   logic [AGE_W-1:0] stop_age;
 
+  wire sw_hs = sw_valid & sw_ready;
   wire neighbour_reports = sp_err_valid | xf_err_valid | cl_err_valid | out_err_valid |
       bus_err_valid;
-  wire neighbour_owes = vf_owed | dr_owed | ~dma_idle | (vf_valid & ~vf_ready) |
-      (dr_valid & ~dr_ready) | (wo_valid & ~wo_ready) | neighbour_reports;
+  wire neighbour_owes = vf_owed | dr_owed | (sw_owed != 2'd0) | ~dma_idle |
+      (vf_valid & ~vf_ready) | (dr_valid & ~dr_ready) | (wo_valid & ~wo_ready) |
+      neighbour_reports;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       vf_owed <= 1'b0;
       dr_owed <= 1'b0;
+      sw_owed <= 2'd0;
     end else begin
       if (vf_hs) vf_owed <= 1'b1;
       else if (vf_done) vf_owed <= 1'b0;
       if (dr_hs) dr_owed <= 1'b1;
       else if (dr_done) dr_owed <= 1'b0;
+      if (sw_hs & ~(sw_done & (sw_owed != 2'd0))) sw_owed <= sw_owed + 2'd1;
+      else if (~sw_hs & sw_done & (sw_owed != 2'd0)) sw_owed <= sw_owed - 2'd1;
     end
   end
 
@@ -532,6 +546,9 @@ bind sk_seq sk_seq_order_chk u_order_chk (
     .dr_kb0       (dr_kb0),
     .dr_nkb       (dr_nkb),
     .dr_done      (dr_done),
+    .sw_valid     (sw_valid),
+    .sw_ready     (sw_ready),
+    .sw_done      (sw_done),
     .wo_valid     (wo_valid),
     .wo_ready     (wo_ready),
     .wo_stg_half  (wo_stg_half),
