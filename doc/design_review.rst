@@ -116,8 +116,9 @@ The findings are listed below.
      - ``retry_target`` measures the added cycles of one transient per stage
        and one activation double error on the dense target layer against two
        passes plus one refetch, and ``retry_stages`` the same on a 12x12x64 to
-       64 layer. The measurement on the sparse build is not built yet
-       (known issue sparse_recovery_cost).
+       64 layer. ``sparse_recovery_cost`` measures the same on the sparse
+       target layer, where the V fill figure still misses the bound (known
+       issue sparse_recovery_cost).
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.
@@ -272,9 +273,9 @@ The findings are listed below.
        from those rows, one entry per cycle, with no memory read. A row with
        a double error falls back to a reload.
      - The decoder's unit testbench (rebuilt lists, fallbacks, rebuild time).
-       sparse_retry places a list double error at the top level. The added
-       cycles on the target layer are not measured yet (known issue
-       sparse_recovery_cost).
+       sparse_retry places a list double error at the top level.
+       ``sparse_recovery_cost`` measures 253 added cycles on the target layer
+       against the bound of 296.
    * - DR-21
      - The planned wrap test (C = 2,048, V = -512, U = -2,048 on every
        product of one lane) puts no guest marks on that lane. Its guest slot

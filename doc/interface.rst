@@ -497,8 +497,10 @@ and the checks above, the block offsets and the array and list entry of every
 block are taken from that one read. Table bytes that change in memory while a
 k-group loads are therefore either not seen at all or seen as a whole table
 read later, and a block never moves to another array or entry within the load.
-Each block is read once, when it is loaded. A reload of the k-group after a
-weight RAM double error reads the tables again.
+Each block is read once when it is loaded. After a double error in one
+weight bank word of a 3x3 k-group, that block alone is read again, at the
+offset given by the tables of the first read. Double errors in two or more
+blocks, or in a 1x1 k-group, reload the k-group and read the tables again.
 
 The result of a sparse layer is the Winograd convolution of section 7.1 with U
 taken from the stream. For every tile, k and p the accumulation M[p] is the sum
@@ -645,7 +647,10 @@ the activation banks are written whole pixels at a time (C bytes from DRAM,
 in channel order). At C = 2,048 the refetch reads 16 pixels of 2,048 bytes
 (1,024 beats). A weight double error rereads
 the (kb, cb) block that holds the failing row (576 bytes, or 64 for a 1x1
-layer), and a parameter
+layer). In the sparse build a weight bank double error rereads the 96-byte
+block of the failing word (3 beats, or 4 when C is not a multiple of 8),
+and double errors in more than one block reload the k-group (section 5.4).
+A parameter
 double error the parameters of the pass's k-group. In a layer with C above
 512 the weight rows of every pass are read again by its rerun, so a weight
 double error there needs no refetch of its own.

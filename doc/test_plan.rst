@@ -115,7 +115,8 @@ dv/unit/spad_sparse                    Scratchpad of the sparse build against th
                                        flips corrected and counted on corr_inc,
                                        double flips reported with source, half and
                                        address, the per-array bank and list
-                                       double error flags of the decoder, the
+                                       double error flags of the decoder with
+                                       the bank word address, the
                                        report order when several meet in one
                                        cycle, bank and list writes through either
                                        of the two write ports, and a reset in
@@ -280,7 +281,14 @@ dv/unit/sparse_dec                     Sparse decoder against streams packed by 
                                        table row, the k-group is loaded again and
                                        checked whole; one flipped bit in a kept
                                        row still allows the rebuild. A list error
-                                       on a 1x1 k-group reloads it. The load rate
+                                       on a 1x1 k-group reloads it. Eight more
+                                       random 3x3 k-groups get a bank double
+                                       error in one block, reported once or
+                                       twice: exactly that block's run is read,
+                                       and its four bank words and its list
+                                       entry are written once with the loaded
+                                       values, nothing else; bad words in two
+                                       blocks reload the k-group. The load rate
                                        of a 64-channel k-group is printed
 =====================================  ===============================================
 

@@ -609,8 +609,9 @@ A load that ends with ``sd_err`` stops the job with status 0x07 (BAD_WEIGHTS)
 and no suspect, log entry or ERR_ADDR change. V, weight bank and block list
 double errors are charged to ``cl_rd_pass``. A weight bank or block list
 double error sends ``sd_again`` in step 3 of the recovery, after the other
-refetches and before the rewind. The decoder then reloads the k-group, or
-rebuilds only the failing lists (section 4.14). A chunk command that is not
+refetches and before the rewind. The decoder then rebuilds only the failing
+lists, reads only the failing block again, or reloads the k-group (section
+4.14). A chunk command that is not
 answered within SK_DONE_BOUND cycles is a lost command (source 26, syndrome
 3), and so is a decoder load that does not end within 16,384 cycles (syndrome
 4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
@@ -1132,8 +1133,9 @@ k-group and the decoder answers it with one ``sd_done`` pulse. The streams of
 a command start at ``cfg_wt_addr`` when ``sd_first`` is set, where the streams
 of the previous command ended otherwise, and where the previous command's
 streams started when ``sd_again`` is set. ``sd_again`` follows a weight-bank or
-list double error. It reloads the same kbs, or, when only lists failed, it
-rebuilds those lists from the table rows kept on chip (see below).
+list double error. It rebuilds the failing lists from the table rows kept on
+chip when only lists failed, reads one block again when a single bank block
+failed, and reloads the same kbs otherwise (see below).
 ``flush`` (the sequencer's ``dma_stop``) drops the load or rebuild, and the
 decoder is idle and ready again two cycles later.
 
@@ -1160,6 +1162,8 @@ wb_wr_*, bl_wr_*    out     Bank word and list entry writes on two ports
 wb_array_dbe,       in      Double error in a weight bank or list read of
 bl_array_dbe                array r (bit r), from the scratchpad's decode
                             stage
+wb_array_addr       in      Word address of each array's bank read, valid
+                            with its ``wb_array_dbe`` bit
 sd_len              out     List entries per array, valid from ``sd_done`` to
                             the next command
 cnt_rd_*            in/out  Entries per (array, kb_local, guest), returned in
@@ -1216,6 +1220,23 @@ entry write also clears the array's read-ahead head in the cluster. A kept
 row with a double error ends the rebuild and the decoder loads the whole
 k-group again. A 1x1 k-group is always loaded again.
 
+A bank double error in one block does not reload the k-group either. The
+decoder keeps the array and word address of the first ``wb_array_dbe``
+(``wb_array_addr``) until the next load, and marks the k-group for a reload
+when a later report names another block or arrays fail together. When
+``sd_again`` finds one bad block, no list bit set, and a 3x3 k-group whose
+last load ended without error, ``u_fix`` walks the array's kept rows in list
+order up to the block's entry n (word address divided by 4). It meanwhile
+sums the blocks of every row per kb, so the block's rank j within its kb
+stream is the sum for the kb's earlier chunks plus the blocks below its bit
+in its own row. The decoder then reads the 3 or 4 beats at 3 j beats past
+the kb's block start, which the first phase kept for every kb. The block
+runs through the normal assembly with a row that holds its bit alone, and
+its array's next entry set back to n, so the four bank words 4 n to 4 n + 3
+and list entry n are written with the values of the load. A kept row with a
+double error, or an entry past the array's list, ends the search and the
+decoder loads the whole k-group again.
+
 A format error is found in the first phase, before any bank or list write.
 The decoder then requests nothing more, takes the beats of the table run in
 flight and ends with ``sd_done`` and ``sd_err``. A stream whose table would
@@ -1245,6 +1266,8 @@ Figure                                                 Measured
                                                        cycle)
 List rebuild of one to three arrays after a list       40 to 224 cycles from
 double error, eight random 3x3 k-groups (C up to 300)  command to ``sd_done``
+Block refetch after a bank double error, eight random  33 to 76 cycles from
+3x3 k-groups (C up to 300), memory latency 0 to 30     command to ``sd_done``
 =====================================================  =========================
 
 4.15 Sparse accumulate (sk_seq, sk_spad and sk_cluster)

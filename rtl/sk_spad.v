@@ -48,6 +48,7 @@ module sk_spad #(
     bl_rd_addr,
     bl_rd_data,
     wb_array_dbe,
+    wb_array_addr,
     bl_array_dbe,
     par_wr_en,
     par_wr_half,
@@ -149,6 +150,7 @@ module sk_spad #(
   input wire [SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
   output wire [SK_NARR*SK_BL_DW-1:0] bl_rd_data;
   output wire [SK_NARR-1:0] wb_array_dbe;
+  output wire [SK_NARR*SK_WB_AW-1:0] wb_array_addr;
   output wire [SK_NARR-1:0] bl_array_dbe;
 
   // Parameters
@@ -572,7 +574,8 @@ module sk_spad #(
     end
   endgenerate
 
-  assign bl_array_dbe = bl_dec_dbe;
+  assign wb_array_addr = wb_dec_addr;
+  assign bl_array_dbe  = bl_dec_dbe;
 
   // =========================================================================
   // Parameters

@@ -34,6 +34,7 @@ module sk_sparse_dec (
     bl_wr_addr,
     bl_wr_data,
     wb_array_dbe,
+    wb_array_addr,
     bl_array_dbe,
     sd_len,
     cnt_rd_en,
@@ -56,14 +57,18 @@ module sk_sparse_dec (
   localparam integer ENTRIES = 8;  // table entries per beat
   localparam integer PROD_W = 2 * SK_CB_W + 1;  // 1x1 k-group blocks, nkb x CB
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_MUL = 3'd1;
-  localparam [2:0] S_TAB = 3'd2;
-  localparam [2:0] S_TWAIT = 3'd3;
-  localparam [2:0] S_LOAD = 3'd4;
-  localparam [2:0] S_LOAD1 = 3'd5;
-  localparam [2:0] S_END = 3'd6;
-  localparam [2:0] S_FIX = 3'd7;
+  localparam integer RANK_W = 13;  // blocks of one kb
+
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_MUL = 4'd1;
+  localparam [3:0] S_TAB = 4'd2;
+  localparam [3:0] S_TWAIT = 4'd3;
+  localparam [3:0] S_LOAD = 4'd4;
+  localparam [3:0] S_LOAD1 = 4'd5;
+  localparam [3:0] S_END = 4'd6;
+  localparam [3:0] S_FIX = 4'd7;
+  localparam [3:0] S_SEEK = 4'd8;
+  localparam [3:0] S_BLOCK = 4'd9;
 
   // Run kinds: table beats from memory, a kept table row, 3x3 blocks, 1x1
   // blocks
@@ -109,12 +114,21 @@ module sk_sparse_dec (
   output wire [2*SK_BL_AW-1:0] bl_wr_addr;
   output wire [2*SK_BL_DW-1:0] bl_wr_data;
   input wire [SK_NARR-1:0] wb_array_dbe;
+  input wire [SK_NARR*SK_WB_AW-1:0] wb_array_addr;
   input wire [SK_NARR-1:0] bl_array_dbe;
   output wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
   input wire cnt_rd_en;
   input wire [2:0] cnt_rd_kb;
   input wire cnt_rd_guest;
   output wire [SK_NARR*SK_BLKCNT_W-1:0] cnt_rd_data;
+
+  function automatic [3:0] first_set16(input [SK_NARR-1:0] bits);
+    integer i;
+    begin
+      first_set16 = 4'd0;
+      for (i = SK_NARR - 1; i >= 0; i = i - 1) if (bits[i]) first_set16 = i[3:0];
+    end
+  endfunction
 
   // =========================================================================
   // Job constants
@@ -128,7 +142,7 @@ module sk_sparse_dec (
   // =========================================================================
   // Command
   // =========================================================================
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg ready_reg;
   reg done_reg;
   reg err_reg;
@@ -146,6 +160,9 @@ module sk_sparse_dec (
   reg blocks_next_reg;
   reg [SK_NARR-1:0] bad_list_reg;
   reg bad_bank_reg;
+  reg bad_banks_reg;
+  reg [3:0] bad_array_reg;
+  reg [SK_BL_AW-1:0] bad_block_reg;
 
   wire bq_empty;
   wire tab_idle;
@@ -166,9 +183,14 @@ module sk_sparse_dec (
   // whole, rebuilds those lists from the kept table rows and reads nothing
   wire repair = sd_again && loaded_reg && !bad_bank_reg && bad_list_reg != {SK_NARR{1'b0}};
 
+  // One bad bank block and no bad list refetches only that block, whose
+  // stream address comes from the kept table rows
+  wire refetch = sd_again && loaded_reg && bad_bank_reg && !bad_banks_reg &&
+      bad_list_reg == {SK_NARR{1'b0}};
+
   wire drained;
   wire restart = state_reg == S_END && drained && redo_reg;
-  wire start = (accept && !repair) || restart;
+  wire start = (accept && !repair && !refetch) || restart;
 
   wire [SPAN_W-1:0] wt_beat = {1'b0, cfg_wt_addr[SK_ADDR_W-1:5]};
   wire [SPAN_W-1:0] load_start = (restart || sd_again) ? group_start_reg :
@@ -243,6 +265,20 @@ module sk_sparse_dec (
 
   wire [BADDR_W-1:0] block_ptr = block_ptr_reg[kb_reg*BADDR_W+:BADDR_W];
 
+  // Stream start of each kb's blocks, and the one block of a refetch
+  reg [SK_NKB_MAX*BADDR_W-1:0] block_base_reg;
+  reg [BADDR_W-1:0] refetch_addr_reg;
+
+  wire [2:0] found_kb;
+  wire [SK_CHUNK_W-1:0] found_chunk;
+  wire [6:0] found_bit;
+  wire found_guest;
+  wire [RANK_W-1:0] found_rank;
+  wire [BADDR_W-1:0] found_base = block_base_reg[found_kb*BADDR_W+:BADDR_W];
+  wire [BADDR_W-1:0] found_offset = {{(BADDR_W - RANK_W - 1) {1'b0}}, found_rank, 1'b0} +
+      {{(BADDR_W - RANK_W) {1'b0}}, found_rank};
+  wire found_ok = state_reg == S_SEEK && fix_done && !fix_fail;
+
   // =========================================================================
   // Table counts
   // =========================================================================
@@ -316,6 +352,11 @@ module sk_sparse_dec (
         want_beats = {9'd0, conv1_chunk_cbs, 1'b0};
         want_kind  = RK_BLK1;
       end
+      S_BLOCK: begin
+        want_req   = 1'b1;
+        want_addr  = refetch_addr_reg;
+        want_beats = 16'd3 + {15'd0, misaligned};
+      end
       default: ;
     endcase
   end
@@ -347,7 +388,11 @@ module sk_sparse_dec (
       end
       case (state_reg)
         S_IDLE: begin
-          if (accept) state_reg <= repair ? S_FIX : (cfg_conv1 ? S_MUL : S_TAB);
+          if (accept) begin
+            if (repair) state_reg <= S_FIX;
+            else if (refetch) state_reg <= S_SEEK;
+            else state_reg <= cfg_conv1 ? S_MUL : S_TAB;
+          end
         end
         S_MUL: begin
           if (!mul_busy) begin
@@ -390,6 +435,12 @@ module sk_sparse_dec (
             end
           end
         end
+        S_SEEK: begin
+          if (fix_done) state_reg <= fix_fail ? S_END : S_BLOCK;
+        end
+        S_BLOCK: begin
+          if (issue) state_reg <= S_END;
+        end
         S_END: begin
           if (restart) begin
             state_reg <= S_TAB;
@@ -420,6 +471,9 @@ module sk_sparse_dec (
       stream_reg <= stream_end;
       kb_reg     <= kb_end ? 3'd0 : kb_reg + 3'd1;
       if (kb_end) group_end_reg <= stream_end;
+    end else if (found_ok) begin
+      kb_reg    <= found_kb;
+      chunk_reg <= found_chunk;
     end else if (state_reg == S_LOAD && issue && !blocks_next_reg) begin
       blocks_next_reg <= 1'b1;
     end else if (step) begin
@@ -442,11 +496,17 @@ module sk_sparse_dec (
         if (state_reg == S_TWAIT && tab_done) begin
           block_ptr_reg[k*BADDR_W+:BADDR_W] <= stream_reg[BADDR_W-1:0] +
               {{(BADDR_W - 6) {1'b0}}, cb_high};
+          block_base_reg[k*BADDR_W+:BADDR_W] <= stream_reg[BADDR_W-1:0] +
+              {{(BADDR_W - 6) {1'b0}}, cb_high};
         end else if (state_reg == S_LOAD && issue && blocks_next_reg) begin
           block_ptr_reg[k*BADDR_W+:BADDR_W] <= block_ptr + block_step;
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (found_ok) refetch_addr_reg <= found_base + found_offset;
   end
 
   always @(posedge clk) begin
@@ -468,14 +528,37 @@ module sk_sparse_dec (
   // =========================================================================
   // A list or bank double error seen by the walkers is kept until the next
   // load. The lists can be rebuilt only while the k-group they hold loaded
-  // whole and no bank word is bad.
+  // whole and no bank word is bad. The first bad bank word names its array
+  // and block, and a bad word of any other block marks the k-group for a
+  // whole reload.
+  wire bank_any = wb_array_dbe != {SK_NARR{1'b0}};
+  wire bank_one = (wb_array_dbe & (wb_array_dbe - 1'b1)) == {SK_NARR{1'b0}};
+  wire [3:0] bank_array = first_set16(wb_array_dbe);
+  wire [SK_BL_AW-1:0] bank_block = wb_array_addr[bank_array*SK_WB_AW+2+:SK_BL_AW];
+  wire bank_other = bad_bank_reg && (bank_array != bad_array_reg || bank_block != bad_block_reg);
+
+  always @(posedge clk) begin
+    if (rst || flush || start || (accept && refetch)) begin
+      bad_bank_reg  <= 1'b0;
+      bad_banks_reg <= 1'b0;
+    end else if (bank_any) begin
+      bad_bank_reg  <= 1'b1;
+      bad_banks_reg <= bad_banks_reg || !bank_one || bank_other;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || flush || start) begin
       bad_list_reg <= {SK_NARR{1'b0}};
-      bad_bank_reg <= 1'b0;
     end else begin
       bad_list_reg <= (fix_done && !fix_fail ? {SK_NARR{1'b0}} : bad_list_reg) | bl_array_dbe;
-      bad_bank_reg <= bad_bank_reg | (wb_array_dbe != {SK_NARR{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bank_any && !bad_bank_reg) begin
+      bad_array_reg <= bank_array;
+      bad_block_reg <= bank_block;
     end
   end
 
@@ -618,15 +701,25 @@ module sk_sparse_dec (
   wire [2*SK_BL_AW-1:0] blk_bl_addr;
   wire [2*SK_BL_DW-1:0] blk_bl_data;
 
+  // A refetched block comes with a row that holds its bit alone, and its
+  // array's next entry set back to the block's place
+  wire [ENTRIES*SK_NARR-1:0] found_occ = {{(ENTRIES * SK_NARR - 1) {1'b0}}, 1'b1} << found_bit;
+  wire [ENTRIES*SK_NARR-1:0] blk_occ = found_ok ? found_occ : row_occ;
+  wire [ENTRIES*SK_NARR-1:0] blk_guest = found_ok ? (found_guest ? found_occ :
+      {(ENTRIES * SK_NARR) {1'b0}}) : row_guest;
+
   sk_sparse_dec_blk u_blk (
       .clk       (clk),
       .rst       (rst),
       .flush     (flush),
       .clear     (start),
+      .seek      (found_ok),
+      .seek_array(bad_array_reg),
+      .seek_index(bad_block_reg),
       .cb_low    (cfg_cb[2:0]),
-      .row_valid (row_back && !err_reg),
-      .row_occ   (row_occ),
-      .row_guest (row_guest),
+      .row_valid ((row_back && !err_reg) || found_ok),
+      .row_occ   (blk_occ),
+      .row_guest (blk_guest),
       .beat_valid(blk_beat_valid),
       .beat_kind (head_kind),
       .beat_kb   (head_kb),
@@ -654,25 +747,32 @@ module sk_sparse_dec (
   wire [SK_BL_DW-1:0] fix_bl_data;
 
   sk_sparse_dec_fix u_fix (
-      .clk       (clk),
-      .rst       (rst),
-      .flush     (flush),
-      .start     (accept && repair),
-      .arrays    (bad_list_reg),
-      .last_kb   (last_kb),
-      .last_chunk(last_chunk),
-      .rd_en     (fix_rd_en),
-      .rd_index  (fix_rd_index),
-      .row_valid (row_out_valid),
-      .row_occ   (row_occ),
-      .row_guest (row_guest),
-      .row_dbe   (row_dbe),
-      .bl_wr_en  (fix_bl_en),
-      .bl_wr_addr(fix_bl_addr),
-      .bl_wr_data(fix_bl_data),
-      .busy      (fix_busy),
-      .done      (fix_done),
-      .fail      (fix_fail)
+      .clk        (clk),
+      .rst        (rst),
+      .flush      (flush),
+      .start      (accept && (repair || refetch)),
+      .seek       (refetch),
+      .seek_index (bad_block_reg),
+      .arrays     (refetch ? {{(SK_NARR - 1) {1'b0}}, 1'b1} << bad_array_reg : bad_list_reg),
+      .last_kb    (last_kb),
+      .last_chunk (last_chunk),
+      .rd_en      (fix_rd_en),
+      .rd_index   (fix_rd_index),
+      .row_valid  (row_out_valid),
+      .row_occ    (row_occ),
+      .row_guest  (row_guest),
+      .row_dbe    (row_dbe),
+      .bl_wr_en   (fix_bl_en),
+      .bl_wr_addr (fix_bl_addr),
+      .bl_wr_data (fix_bl_data),
+      .busy       (fix_busy),
+      .done       (fix_done),
+      .fail       (fix_fail),
+      .found_kb   (found_kb),
+      .found_chunk(found_chunk),
+      .found_bit  (found_bit),
+      .found_guest(found_guest),
+      .found_rank (found_rank)
   );
 
   // The repair writes on the first list port, which no load uses meanwhile

@@ -6,6 +6,9 @@ module sk_sparse_dec_blk (
     rst,
     flush,
     clear,
+    seek,
+    seek_array,
+    seek_index,
     cb_low,
     row_valid,
     row_occ,
@@ -46,6 +49,9 @@ module sk_sparse_dec_blk (
   input wire rst;
   input wire flush;
   input wire clear;
+  input wire seek;
+  input wire [3:0] seek_array;
+  input wire [SK_BL_AW-1:0] seek_index;
   input wire [2:0] cb_low;
   input wire row_valid;
   input wire [MASK_W-1:0] row_occ;
@@ -263,12 +269,15 @@ module sk_sparse_dec_blk (
   endgenerate
 
   // Next free list entry per array. The table counts have already kept
-  // every array within 64 entries, so the index cannot wrap.
+  // every array within 64 entries, so the index cannot wrap. A block
+  // refetch sets its array back to the block's entry.
   generate
     for (e = 0; e < SK_NARR; e = e + 1) begin : g_fill
       always @(posedge clk) begin
         if (rst || clear) begin
           fill_reg[e*SK_BL_AW+:SK_BL_AW] <= {SK_BL_AW{1'b0}};
+        end else if (seek && seek_array == e[3:0]) begin
+          fill_reg[e*SK_BL_AW+:SK_BL_AW] <= seek_index;
         end else if (load_writer && load_mask[e]) begin
           fill_reg[e*SK_BL_AW+:SK_BL_AW] <= fill_reg[e*SK_BL_AW+:SK_BL_AW] + 1'b1;
         end

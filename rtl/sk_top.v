@@ -345,6 +345,7 @@ module sk_top #(
   wire [               2*SK_BL_AW-1:0] bl_wr_addr;
   wire [               2*SK_BL_DW-1:0] bl_wr_data;
   wire [                  SK_NARR-1:0] wb_array_dbe;
+  wire [         SK_NARR*SK_WB_AW-1:0] wb_array_addr;
   wire [                  SK_NARR-1:0] bl_array_dbe;
   wire [                  SK_NARR-1:0] bl_rd_en;
   wire [         SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
@@ -833,6 +834,7 @@ module sk_top #(
       .bl_rd_addr      (bl_rd_addr),
       .bl_rd_data      (bl_rd_data),
       .wb_array_dbe    (wb_array_dbe),
+      .wb_array_addr   (wb_array_addr),
       .bl_array_dbe    (bl_array_dbe),
       .sacc_rd_en      (sacc_rd_en),
       .sacc_rd_addr    (sacc_rd_addr),
@@ -1052,6 +1054,7 @@ module sk_top #(
           .bl_wr_addr   (bl_wr_addr),
           .bl_wr_data   (bl_wr_data),
           .wb_array_dbe (wb_array_dbe),
+          .wb_array_addr(wb_array_addr),
           .bl_array_dbe (bl_array_dbe),
           .sd_len       (sd_len),
           .cnt_rd_en    (cnt_rd_en),
@@ -1069,7 +1072,7 @@ module sk_top #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_sparse = &{1'b0, sd_valid, sd_first, sd_again, sd_kb0, sd_nkb, sd_rd_ready,
                              sd_beat_valid, sd_beat_data, cnt_rd_en, cnt_rd_kb, cnt_rd_guest,
-                             wb_array_dbe, bl_array_dbe};
+                             wb_array_dbe, wb_array_addr, bl_array_dbe};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign sd_ready      = 1'b0;

@@ -52,6 +52,7 @@ module tb_spad_sparse;
   logic [            2*SK_BL_AW-1:0] bl_wr_addr;
   logic [            2*SK_BL_DW-1:0] bl_wr_data;
   wire  [               SK_NARR-1:0] wb_array_dbe;
+  wire  [      SK_NARR*SK_WB_AW-1:0] wb_array_addr;
   wire  [               SK_NARR-1:0] bl_array_dbe;
   logic [               SK_NARR-1:0] bl_rd_en;
   logic [      SK_NARR*SK_BL_AW-1:0] bl_rd_addr;
@@ -128,6 +129,7 @@ module tb_spad_sparse;
       .bl_rd_addr    (bl_rd_addr),
       .bl_rd_data    (bl_rd_data),
       .wb_array_dbe  (wb_array_dbe),
+      .wb_array_addr (wb_array_addr),
       .bl_array_dbe  (bl_array_dbe),
       .par_wr_en     (1'b0),
       .par_wr_half   (1'b0),
@@ -771,6 +773,7 @@ module tb_spad_sparse;
 
   // Per-array double error flags, counted
   int wb_dbe_count[SK_NARR];
+  int wb_dbe_addr[SK_NARR];
   int bl_dbe_count[SK_NARR];
 
   initial begin
@@ -782,7 +785,10 @@ module tb_spad_sparse;
 
   always @(posedge clk) begin
     for (int a = 0; a < SK_NARR; a++) begin
-      if (wb_array_dbe[a]) wb_dbe_count[a]++;
+      if (wb_array_dbe[a]) begin
+        wb_dbe_count[a]++;
+        wb_dbe_addr[a] = int'(wb_array_addr[a*SK_WB_AW+:SK_WB_AW]);
+      end
       if (bl_array_dbe[a]) bl_dbe_count[a]++;
     end
   end
@@ -872,6 +878,8 @@ module tb_spad_sparse;
                  512'(kind == KIND_WB ? (1 << array) : 0));
     expect_equal("list double error of the array", 512'(flags_since(bl_dbe_count, bl_before)),
                  512'(kind == KIND_BL ? (1 << array) : 0));
+    if (kind == KIND_WB)
+      expect_equal("bank double error word", 512'(wb_dbe_addr[array]), 512'(addr));
     @(negedge clk);
     expect_equal("double error one cycle", 512'(sp_err_valid), 512'(0));
     @(negedge clk);

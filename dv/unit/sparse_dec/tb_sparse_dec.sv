@@ -73,6 +73,7 @@ module tb_sparse_dec #(
   wire [2*SK_BL_AW-1:0] bl_wr_addr;
   wire [2*SK_BL_DW-1:0] bl_wr_data;
   logic [SK_NARR-1:0] wb_array_dbe = '0;
+  logic [SK_NARR*SK_WB_AW-1:0] wb_array_addr = '0;
   logic [SK_NARR-1:0] bl_array_dbe = '0;
   wire [SK_NARR*SK_BLKCNT_W-1:0] sd_len;
   logic cnt_rd_en = 1'b0;
@@ -113,6 +114,7 @@ module tb_sparse_dec #(
       .bl_wr_addr   (bl_wr_addr),
       .bl_wr_data   (bl_wr_data),
       .wb_array_dbe (wb_array_dbe),
+      .wb_array_addr(wb_array_addr),
       .bl_array_dbe (bl_array_dbe),
       .sd_len       (sd_len),
       .cnt_rd_en    (cnt_rd_en),
@@ -1195,6 +1197,123 @@ module tb_sparse_dec #(
     else check_repair({name, " corrected row"}, arrays);
   endtask
 
+  // Bank double errors reported by the walkers, one word per entry of
+  // arrays and words, each in its own cycle
+  task automatic pulse_banks(int arrays[$], int words[$]);
+    foreach (arrays[i]) begin
+      @(negedge clk);
+      wb_array_dbe <= SK_NARR'(1) << arrays[i];
+      wb_array_addr <= '0;
+      wb_array_addr[arrays[i]*SK_WB_AW+:SK_WB_AW] <= SK_WB_AW'(words[i]);
+      @(negedge clk);
+      wb_array_dbe <= '0;
+    end
+    repeat (pick(1, 5)) @(negedge clk);
+  endtask
+
+  // Expected state after a block refetch: the block's four bank words and
+  // its list entry written once with the loaded values, nothing else
+  // written, and one block run read from memory
+  task automatic check_refetch(string name, int array, int block);
+    int bad = 0;
+    int run = 3 + ((lay_cb % 8) != 0 ? 1 : 0);
+    if (beats_asked != run) begin
+      bad++;
+      fail($sformatf("%s: %0d beats read from memory, expected %0d", name, beats_asked, run));
+    end
+    for (int r = 0; r < SK_NARR; r++) begin
+      for (int i = 0; i < 64; i++) begin
+        int want = (r == array && i == block) ? 1 : 0;
+        if (list_writes[r][i] != want) begin
+          if (bad++ < 4)
+            fail($sformatf(
+                 "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
+        end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
+          if (bad++ < 4)
+            fail($sformatf("%s array %0d list entry %0d is %h, expected %h", name, r, i,
+                           list[r][i], exp_entry[r][i]));
+        end
+      end
+      for (int a = 0; a < 256; a++) begin
+        int want = (r == array && a / 4 == block) ? 1 : 0;
+        if (bank_writes[r][a] != want) begin
+          if (bad++ < 4)
+            fail($sformatf(
+                 "%s array %0d bank word %0d written %0d times", name, r, a, bank_writes[r][a]));
+        end else if (bank[r][a] !== exp_word[r][a] && a < 4 * exp_entry[r].size()) begin
+          if (bad++ < 4) fail($sformatf("%s array %0d bank word %0d differs", name, r, a));
+        end
+      end
+      if (int'(sd_len[r*SK_BLKCNT_W+:SK_BLKCNT_W]) != exp_entry[r].size() && bad++ < 4)
+        fail($sformatf("%s array %0d sd_len changed", name, r));
+    end
+    if (bad == 0) n_pass++;
+  endtask
+
+  // Bank double errors after a whole 3x3 load: one bad block, reported once
+  // or several times, is read again alone, at the stream address that the
+  // kept rows give; bad words in two blocks load the k-group again
+  int refetch_cycles_max = 0;
+
+  task automatic bank_refetch(int index);
+    bit err;
+    bit timed_out;
+    int nkb;
+    int array;
+    int block;
+    int other;
+    int arrays[$];
+    int words[$];
+    string name;
+    set_layer(pick(8, 300), pick(8, 64), 64'h600000 + 64'h40000 * index, 1'b0);
+    fill_u();
+    make_maps(pick(20, 60), 1'b1);
+    while (busiest() > SK_BLK_MAX) make_maps(20, 1'b1);
+    place_stream();
+    nkb = group_kbs(0);
+    name = $sformatf("bank refetch %0d (C %0d K %0d)", index, lay_c, lay_k);
+    expect_group(0, 1'b0);
+    run_load(1'b1, 1'b0, 0, nkb, err, timed_out);
+    if (timed_out || err) begin
+      fail($sformatf("%s: first load failed", name));
+      return;
+    end
+    check_group(name, nkb);
+
+    array = pick(0, SK_NARR - 1);
+    while (exp_entry[array].size() == 0) array = (array + 1) % SK_NARR;
+    block = pick(0, exp_entry[array].size() - 1);
+    arrays = '{array};
+    words = '{4 * block + pick(0, 3)};
+    if (index % 2 == 1) begin
+      arrays.push_back(array);
+      words.push_back(4 * block + pick(0, 3));
+    end
+    pulse_banks(arrays, words);
+    for (int q = 0; q < 4; q++) bank[array][4*block+q] = SK_WB_DW'({$urandom, $urandom});
+    run_load(1'b0, 1'b1, 0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: refetch did not end cleanly", name));
+    else check_refetch(name, array, block);
+    if (load_cycles > refetch_cycles_max) refetch_cycles_max = load_cycles;
+    $display("INFO %s: array %0d block %0d of %0d refetched in %0d cycles", name, array, block,
+             exp_entry[array].size(), load_cycles);
+
+    // Two bad blocks: whole reload
+    other = pick(0, SK_NARR - 1);
+    while (exp_entry[other].size() == 0 || (other == array && exp_entry[other].size() < 2))
+      other = (other + 1) % SK_NARR;
+    arrays = '{array, other};
+    words = '{4 * block, (other == array) ? 4 * ((block + 1) % exp_entry[other].size()) :
+              4 * pick(0, exp_entry[other].size() - 1)};
+    pulse_banks(arrays, words);
+    run_load(1'b0, 1'b1, 0, nkb, err, timed_out);
+    if (timed_out || err) fail($sformatf("%s: reload after two bad blocks failed", name));
+    else begin
+      if (beats_asked <= 4) fail($sformatf("%s: no reload after two bad blocks", name));
+      check_group({name, " two bad blocks"}, nkb);
+    end
+  endtask
+
   // A 1x1 k-group is loaded again on a list error
   task automatic conv1_list_error();
     bit err;
@@ -1230,6 +1349,8 @@ module tb_sparse_dec #(
     for (int i = 0; i < 8; i++) list_repair(i);
     conv1_list_error();
     $display("INFO list repair: at most %0d cycles from command to done", repair_cycles_max);
+    for (int i = 0; i < 8; i++) bank_refetch(i);
+    $display("INFO block refetch: at most %0d cycles from command to done", refetch_cycles_max);
     for (int i = 0; i < 6; i++) flush_mid_load(i + 1);
     for (int i = 0; i < 4; i++) reset_mid_load(i + 1);
 

@@ -36,7 +36,8 @@ and one level interrupt reports completion and errors.
   lists. Every array walks its own list and skips zero blocks, all arrays
   start the next pass together from list heads read ahead, and a block of
   position p can run on array p + 1 (guest) so that software can balance
-  the arrays. A block-list double error is repaired from the kept tables.
+  the arrays. A block-list double error is repaired from the kept tables,
+  and a weight bank double error in one block reads only that block again.
   The home and guest V of an array share one RAM word. 1x1 layers take
   dense int8 weights in this build.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
@@ -69,7 +70,7 @@ Measured results are filled in by the runs named beside them.
 | Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 to 0.489 (25,721 to 25,727 cycles on three seeds); 0.52 to 0.58 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
-| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 1,911 and 253, missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
+| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (468 corrected, 1,232 detected and recovered, 300 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
 | Mutants killed | every row killed, or proved equivalent (at most two waived) | of the first 30 rows, 26 killed, 3 proved equivalent, 1 waived; of the 6 sparse rows, m39 proved equivalent and m34 to m38 not yet run (m33 left the table when its line was removed) | `make mutants-ci` |
