@@ -103,6 +103,7 @@ module sk_dma_wr (
   reg  [                   2:0] slot_reg;
   reg  [                   1:0] dy_reg;
   reg                           read_done_reg;
+  reg                           held_reg;
 
   wire                          accept = wo_valid && ready_reg;
   wire                          last_slot = {1'b0, slot_reg} == ntiles_reg - 4'd1;
@@ -248,6 +249,21 @@ module sk_dma_wr (
         end
         default: state_reg <= S_IDLE;
       endcase
+
+      // A state that has left idle with no command held goes back at once,
+      // before any staging read, because the fields are those of a pass
+      // already written
+      if (!held_reg && state_reg != S_IDLE) state_reg <= S_IDLE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abandon) begin
+      held_reg <= 1'b0;
+    end else if (accept) begin
+      held_reg <= 1'b1;
+    end else if (state_reg == S_SUM3 && row_last && last_slot) begin
+      held_reg <= 1'b0;
     end
   end
 
