@@ -412,6 +412,9 @@ module sk_seq #(
   wire                 rewind;
   wire                 rerun;
   wire                 bad_weights;
+  wire                 walk_lost;
+  wire                 fill_stray;
+  wire                 wo_stray;
 
   // A failure charged to a pass starts a recovery, unless only its drain
   // runs again. A third failure of one pass, or one that hits a committed
@@ -421,7 +424,8 @@ module sk_seq #(
   wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
   wire                 stalled = (stall_reg == STALL_BOUND[STALL_W-1:0] - 1'b1);
   wire                 stall_stop = running & stalled;
-  wire                 fault_stop = third | fatal | stall_stop;
+  wire                 order_stop = running & (walk_lost | fill_stray | wo_stray);
+  wire                 fault_stop = third | fatal | stall_stop | order_stop;
   wire                 trigger = running & (fault_stop | bus_err_valid | job_abort | bad_weights);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
   wire                 retry_now = (state_reg == ST_RUN) & rerun;
@@ -698,7 +702,8 @@ module sk_seq #(
       .push_wt_seq  (push_wt_seq),
       .push_wt_last (push_wt_last),
       .push_act_last(push_act_last),
-      .done         (walk_done)
+      .done         (walk_done),
+      .lost         (walk_lost)
   );
 
   // =========================================================================
@@ -960,7 +965,8 @@ module sk_seq #(
       .wo_kb0       (wo_kb0),
       .wo_nkb       (wo_nkb),
       .wo_read_done (wo_read_done),
-      .wo_retired   (wo_retired)
+      .wo_retired   (wo_retired),
+      .wo_stray     (wo_stray)
   );
 
   // =========================================================================
@@ -1252,7 +1258,8 @@ module sk_seq #(
       .sd_own        (sd_own),
       .sd_again_valid(sd_again_valid),
       .sd_ready      (sd_ready),
-      .sd_done       (sd_done)
+      .sd_done       (sd_done),
+      .stray_done    (fill_stray)
   );
 
   // =========================================================================

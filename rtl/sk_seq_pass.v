@@ -104,7 +104,8 @@ module sk_seq_pass #(
     wo_kb0,
     wo_nkb,
     wo_read_done,
-    wo_retired
+    wo_retired,
+    wo_stray
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -219,6 +220,7 @@ module sk_seq_pass #(
   output wire [SK_NKB_W-1:0] wo_nkb;
   input wire wo_read_done;
   input wire wo_retired;
+  output wire wo_stray;
 
   integer n;
   genvar g;
@@ -602,7 +604,15 @@ module sk_seq_pass #(
   wire                wo_accept = wo_valid_reg & wo_ready;
   wire                wo_raise = (wo_ptr_reg != commit_ptr_reg);
 
-  assign wo_pass = wo_rd_ptr_reg[RING_AW-1:0];
+  // A pass's staging reads end after its command is taken and before its
+  // last write response. A read end or a retirement beyond the passes sent
+  // is dropped and reported, because the write client ran without a
+  // command.
+  wire                wo_read_stray = wo_read_done & (wo_rd_ptr_reg == wo_ptr_reg);
+  wire                wo_retire_stray = wo_retired & (retire_ptr_reg == wo_rd_ptr_reg);
+
+  assign wo_pass  = wo_rd_ptr_reg[RING_AW-1:0];
+  assign wo_stray = wo_read_stray | wo_retire_stray;
 
   always @(posedge clk) begin
     if (rst | clear) begin
@@ -613,8 +623,8 @@ module sk_seq_pass #(
     end else begin
       wo_valid_reg <= wo_valid_reg ? (~wo_ready & ~flush_next) : (write_go & wo_raise);
       if (wo_accept) wo_ptr_reg <= wo_ptr_reg + 1'b1;
-      if (wo_read_done) wo_rd_ptr_reg <= wo_rd_ptr_reg + 1'b1;
-      if (wo_retired) retire_ptr_reg <= retire_ptr_reg + 1'b1;
+      if (wo_read_done & ~wo_read_stray) wo_rd_ptr_reg <= wo_rd_ptr_reg + 1'b1;
+      if (wo_retired & ~wo_retire_stray) retire_ptr_reg <= retire_ptr_reg + 1'b1;
     end
   end
 

@@ -72,7 +72,8 @@ module sk_seq_retry (
     sd_own,
     sd_again_valid,
     sd_ready,
-    sd_done
+    sd_done,
+    stray_done
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -167,6 +168,7 @@ module sk_seq_retry (
   output wire sd_again_valid;
   input wire sd_ready;
   input wire sd_done;
+  output wire stray_done;
 
   // =========================================================================
   // Refetch requests of the current attempt
@@ -236,6 +238,15 @@ module sk_seq_retry (
       else if (wf_done & ~own_wf) fill_wf_busy_reg <= 1'b0;
     end
   end
+
+  // A done while no command of the port is in flight is dropped and
+  // reported. The client ran without a command, so it has written a half
+  // that a pass may still own. A stray done taken by a refetch in place of
+  // its own is found when the real one comes.
+  wire af_stray = af_done & ~fill_af_busy_reg & (state_reg != R_ACT_FILL);
+  wire wf_stray = wf_done & ~fill_wf_busy_reg & (state_reg != R_WT_FILL);
+
+  assign stray_done = af_stray | wf_stray;
 
   // =========================================================================
   // Recovery steps
@@ -374,7 +385,7 @@ module sk_seq_retry (
   assign af_ly0        = own_af ? ref_af_ly0_reg : {SK_PATCH_W{1'b0}};
   assign af_lx0        = own_af ? ref_af_lx0_reg : {SK_PATCH_W{1'b0}};
   assign fill_af_ready = af_ready & ~own_af;
-  assign fill_af_done  = af_done & ~own_af;
+  assign fill_af_done  = af_done & ~own_af & ~af_stray;
 
   assign wf_valid      = own_wf ? (state_reg == R_WT_CMD) : fill_wf_valid;
   assign wf_half       = own_wf ? ref_wf_half_reg : fill_wf_half;
@@ -386,6 +397,6 @@ module sk_seq_retry (
   assign wf_par        = own_wf ? ~wt_rows_reg : fill_wf_par;
   assign wf_row0       = own_wf ? ref_wf_row0 : {SK_WT_AW{1'b0}};
   assign fill_wf_ready = wf_ready & ~own_wf;
-  assign fill_wf_done  = wf_done & ~own_wf;
+  assign fill_wf_done  = wf_done & ~own_wf & ~wf_stray;
 
 endmodule

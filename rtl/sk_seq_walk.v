@@ -31,7 +31,8 @@ module sk_seq_walk #(
     push_wt_seq,
     push_wt_last,
     push_act_last,
-    done
+    done,
+    lost
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most not used here
@@ -44,6 +45,8 @@ module sk_seq_walk #(
   localparam integer CODE_W = 2 * LOC_W;
   localparam integer AREA_W = CODE_W + 1;  // tiles in a region, 1 to 64
   localparam integer SEQ_W = 2;
+  localparam integer OWED_W = AREA_W + SK_KB_W;  // tile-kbs of one region
+  localparam integer LAYER_W = 2 * SK_TILE_W;  // tiles of the layer
   localparam [3:0] LAST_SLOT = {1'b0, {SK_SLOT_W{1'b1}}};
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -79,6 +82,7 @@ module sk_seq_walk #(
   output wire push_wt_last;
   output wire push_act_last;
   output wire done;
+  output wire lost;
 
   // =========================================================================
   // Region source
@@ -275,6 +279,70 @@ module sk_seq_walk #(
       lx_reg[count_reg[2:0]*LOC_W+:LOC_W] <= code_x;
     end
   end
+
+  // =========================================================================
+  // Region cover check
+  // =========================================================================
+  // A region owes its area times the kbs walked over it, and every pass pays
+  // its tiles times its kbs. A region left with a debt, a walk over the
+  // layer short of its tiles, or a walk found idle before its end has lost
+  // its state, so passes are missing from the job.
+  reg [OWED_W-1:0] owed_reg;
+  reg [OWED_W-1:0] owed_add_reg;
+  reg [1:0] owe_pipe_reg;
+
+  wire region_take = (state_reg == ST_REGION) & zw_valid & ~halt;
+  wire walk_end = (state_reg == ST_REGION) & ~halt & ~zw_valid & zw_done & ~kgroup_restart;
+  wire [SK_KB_W-1:0] region_kbs = (SPARSE != 0) ? {{(SK_KB_W - SK_NKB_W) {1'b0}}, nkb_reg} : cfg_kb;
+  wire [2*SK_NKB_W-1:0] pass_pay = push_ntiles * push_nkb;
+  wire [OWED_W-1:0] owed_in = owe_pipe_reg[1] ? owed_add_reg : {OWED_W{1'b0}};
+  wire [OWED_W-1:0] owed_out = emit ? {{(OWED_W - 2 * SK_NKB_W) {1'b0}}, pass_pay} : {OWED_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst | start) begin
+      owed_reg     <= {OWED_W{1'b0}};
+      owe_pipe_reg <= 2'd0;
+    end else begin
+      owe_pipe_reg <= {owe_pipe_reg[0], region_take};
+      owed_reg     <= owed_reg + owed_in - owed_out;
+    end
+  end
+
+  // The product waits one cycle for the area of the region taken
+  always @(posedge clk) begin
+    if (owe_pipe_reg[0]) owed_add_reg <= area_reg * region_kbs;
+  end
+
+  // The regions of one walk over the layer must cover its tiles, so that a
+  // region skipped by the region source is found too
+  reg [LAYER_W-1:0] layer_area_reg;
+  reg [LAYER_W-1:0] walked_area_reg;
+
+  always @(posedge clk) begin
+    layer_area_reg <= tiles_y * tiles_x;
+  end
+
+  always @(posedge clk) begin
+    if (rst | start | kgroup_restart) begin
+      walked_area_reg <= {LAYER_W{1'b0}};
+    end else if (owe_pipe_reg[0]) begin
+      walked_area_reg <= walked_area_reg + {{(LAYER_W - AREA_W) {1'b0}}, area_reg};
+    end
+  end
+
+  // The report is registered, because halt depends on the stop it causes
+  reg  lost_reg;
+
+  wire region_short = (region_take | walk_end) & ((owed_reg != {OWED_W{1'b0}}) | (|owe_pipe_reg));
+  wire layer_short = (walk_end | kgroup_restart) & (walked_area_reg != layer_area_reg);
+  wire walk_idle = (state_reg == ST_IDLE) & ~done_reg & ~halt;
+
+  always @(posedge clk) begin
+    if (rst | start) lost_reg <= 1'b0;
+    else lost_reg <= region_short | layer_short | walk_idle;
+  end
+
+  assign lost          = lost_reg;
 
   // =========================================================================
   // Pass record

@@ -312,6 +312,7 @@ module sk_seq_chk #(
       retire_count  <= '0;
       af_done_count <= '0;
       wf_done_count <= '0;
+      vf_open       <= 2'd0;
       acc_held      <= 2'b00;
     end else begin
       if (done_valid) job_active <= 1'b0;
@@ -331,8 +332,10 @@ module sk_seq_chk #(
       if (wo_read_done) read_count <= read_count + 1;
       if (wo_retired) retire_count <= retire_count + 1;
 
-      // A fill or drain whose answer is lost ends at the progress bound
-      vf_open <= vf_open + 2'(vf_hs) - 2'(vf_done || (lost_valid && !lost_drain));
+      // A fill or drain whose answer is lost ends at the progress bound. A
+      // done with no fill open is dropped, as the sequencer drops it.
+      vf_open <= vf_open + 2'(vf_hs) -
+          2'((vf_done && vf_open != 2'd0) || (lost_valid && !lost_drain));
       if (vf_hs && vf_cb0 == '0) vf_pass_count <= vf_pass_count + 1;
 
       // Every drain is of the commit point; a repeated drain keeps it there

@@ -4,6 +4,7 @@
 module sk_xform_chk (
     clk,
     rst,
+    clear,
     vf_valid,
     vf_ready,
     vf_act_half,
@@ -36,6 +37,7 @@ module sk_xform_chk (
 
   input logic clk;
   input logic rst;
+  input logic clear;
   input logic vf_valid;
   input logic vf_ready;
   input logic vf_act_half;
@@ -66,7 +68,8 @@ module sk_xform_chk (
   // =========================================================================
   // The next fill is taken once the windows of the last one are issued, so
   // several can be in flight. Writes go to the oldest command that still
-  // expects writes, and each vf_done ends the oldest command.
+  // expects writes, and each vf_done ends the oldest command. The end of a
+  // job clears the issue state, so the model starts again from empty.
   localparam int QD = 4;
 
   logic [1:0] head;
@@ -87,7 +90,7 @@ module sk_xform_chk (
   wire        wr_open = (wr_ptr - head) < open[1:0] || open == 3'(QD);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       head   <= '0;
       wr_ptr <= '0;
       open   <= '0;
@@ -198,6 +201,7 @@ endmodule
 bind sk_xform sk_xform_chk u_chk (
     .clk         (clk),
     .rst         (rst),
+    .clear       (clear),
     .vf_valid    (vf_valid),
     .vf_ready    (vf_ready),
     .vf_act_half (vf_act_half),
