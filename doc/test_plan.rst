@@ -418,18 +418,21 @@ flip_completion                        The input transform's issue state cleared
                                        progress bounds of 1,024 cycles plus the stop
                                        bound, committed passes written whole
 state_flips                            Every control state register (sequencer
-                                       state, pass walk, recovery steps, output
+                                       state, pass walk from scan to idle and from
+                                       emit to region, recovery steps, output
                                        unit, input transform issue, DMA activation,
                                        weight and write clients, registers' job
-                                       state) flipped once from a working value to
-                                       one bit away, each in its own job: the job
-                                       ends within its bound plus the stall bound
-                                       of 131,072 cycles and the stop bound, with
-                                       a specified status, counted once, and its
-                                       status and output logged; a clean job after
-                                       each ends OK and exact. Also in the sparse
-                                       build, where it adds the recovery's decoder
-                                       load state
+                                       state) and the write client's read end
+                                       flipped once from a working value to one
+                                       bit away, each in its own job: the job ends
+                                       within the stall bound of 131,072 cycles
+                                       and the stop bound after the flip, with a
+                                       specified status, counted once, OK with
+                                       every output byte exact and written once
+                                       or any other status, and its error log may
+                                       overflow; a clean job after each ends OK
+                                       and exact. Also in the sparse build, where
+                                       it adds the recovery's decoder load state
 act_refetch_deep                       8x8x2048 to 64, pad 1 (2x2 regions, weights
                                        streamed): an activation double error after
                                        the first region's fill, OK and exact, the

@@ -427,7 +427,8 @@ lost           accumulator double        accumulate, the next pass's
 --------
 
 A stop (a third failure, a staging double error in a committed pass, a bus
-error, ABORT or the stall bound of section 3.4) issues nothing new and
+error, ABORT, the stall bound or a lost walk or stray DMA end of section
+3.4) issues nothing new and
 discards every uncommitted pass. Committed passes finish their writes. The
 job ends when every outstanding transaction has been answered. A timeout
 ends the job at once.
@@ -576,6 +577,22 @@ for 131,072 cycles, a running job stops as for a third failure with suspect
 26, and a stop that has not ended ends with its recorded status. The stall
 counter is cleared by every state change, commit and retire, and is not run
 while idle or after a timeout.
+
+Two losses of state are found without waiting for the stall bound. The pass
+walk keeps the tile-kb count that the current region owes, its area times
+the kbs walked over it (all kbs in the dense build, the k-group's in the
+sparse build), and every pass pushed pays its tile count times its kb
+count. A region that is left with a balance other than zero, a walk over
+the layer (once per k-group in the sparse build) whose regions do not add up
+to the layer's tiles, or a walk that is idle while the job runs and before
+its last region, reports ``lost``.
+The sequencer also checks each DMA end against the commands taken. An
+activation or weight fill done with no fill of that port in flight, a
+staging read end with no write-out outstanding and a retirement with no
+read end outstanding are dropped, because the client ran without a
+command. Each of these stops a running job as for a third failure with
+suspect 26 and no log entry. A stray done that a refetch takes in place of
+its own is found when the real done arrives.
 
 The staging check read address of the output unit carries no parity. A flip
 there reads back another word of the pass, or a word outside it, so one
@@ -755,6 +772,8 @@ of Wo carry no strobe, as for 3x3 layers. The channel range is the same. ``wo_re
 pass has been read (the staging half is then free) and ``wo_retired`` when the
 last write response of the pass has arrived. The DMA can accept the next
 write-out command after ``wo_read_done``; both pulses come in command order.
+The write client leaves idle only with a command held, so a state that
+leaves idle without one returns the next cycle, before any staging read.
 
 4.8 DMA stop, errors and idle
 -----------------------------

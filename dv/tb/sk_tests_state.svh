@@ -28,18 +28,21 @@
   localparam int unsigned FlipWr = 7;
   localparam int unsigned FlipRegs = 8;
   localparam int unsigned FlipLoad = 9;
-  localparam int unsigned FlipCount = 10;
+  localparam int unsigned FlipWalkEmit = 10;
+  localparam int unsigned FlipWrDone = 11;
+  localparam int unsigned FlipCount = 12;
 
   function int unsigned state_read(int unsigned site);
     case (site)
       FlipSeq:              return 32'(sk_tb_top.u_dut.u_seq.state_reg);
-      FlipWalk:             return 32'(sk_tb_top.u_dut.u_seq.u_walk.state_reg);
+      FlipWalk, FlipWalkEmit: return 32'(sk_tb_top.u_dut.u_seq.u_walk.state_reg);
       FlipRetry, FlipLoad:  return 32'(sk_tb_top.u_dut.u_seq.u_retry.state_reg);
       FlipOut:              return 32'(sk_tb_top.u_dut.u_out.state_reg);
       FlipIssue:            return 32'(sk_tb_top.u_dut.u_xform.u_in.issue_reg);
       FlipAct:              return 32'(sk_tb_top.u_dut.u_dma.u_act.state_reg);
       FlipWt:               return 32'(sk_tb_top.u_dut.u_dma.u_wt.state_reg);
       FlipWr:               return 32'(sk_tb_top.u_dut.u_dma.u_wr.state_reg);
+      FlipWrDone:           return 32'(sk_tb_top.u_dut.u_dma.u_wr.read_done_reg);
       default:              return 32'(sk_tb_top.u_dut.u_regs.state_reg);
     endcase
   endfunction
@@ -47,13 +50,14 @@
   task state_write(int unsigned site, int unsigned value);
     case (site)
       FlipSeq:              sk_tb_top.u_dut.u_seq.state_reg <= 3'(value);
-      FlipWalk:             sk_tb_top.u_dut.u_seq.u_walk.state_reg <= 2'(value);
+      FlipWalk, FlipWalkEmit: sk_tb_top.u_dut.u_seq.u_walk.state_reg <= 2'(value);
       FlipRetry, FlipLoad:  sk_tb_top.u_dut.u_seq.u_retry.state_reg <= 4'(value);
       FlipOut:              sk_tb_top.u_dut.u_out.state_reg <= 3'(value);
       FlipIssue:            sk_tb_top.u_dut.u_xform.u_in.issue_reg <= 1'(value);
       FlipAct:              sk_tb_top.u_dut.u_dma.u_act.state_reg <= 3'(value);
       FlipWt:               sk_tb_top.u_dut.u_dma.u_wt.state_reg <= 3'(value);
       FlipWr:               sk_tb_top.u_dut.u_dma.u_wr.state_reg <= 3'(value);
+      FlipWrDone:           sk_tb_top.u_dut.u_dma.u_wr.read_done_reg <= 1'(value);
       default:              sk_tb_top.u_dut.u_regs.state_reg <= 3'(value);
     endcase
   endtask
@@ -66,6 +70,8 @@
       FlipAct:   return sk_tb_top.u_dut.af_valid === 1'b0;
       FlipWt:    return sk_tb_top.u_dut.wf_valid === 1'b0;
       FlipWr:    return sk_tb_top.u_dut.wo_valid === 1'b0;
+      FlipWrDone:
+      return sk_tb_top.u_dut.wo_valid === 1'b0 && sk_tb_top.u_dut.u_dma.u_wr.state_reg == 0;
       default:   return 1'b1;
     endcase
   endfunction
@@ -102,6 +108,12 @@
       end
       FlipRegs: begin
         name = "regs_job"; register = "u_regs.state_reg"; from = 5; to = 4;
+      end
+      FlipWalkEmit: begin
+        name = "seq_walk_emit"; register = "u_seq.u_walk.state_reg"; from = 3; to = 1; late = 0;
+      end
+      FlipWrDone: begin
+        name = "dma_wr_done"; register = "u_dma.u_wr.read_done_reg"; from = 0; to = 1;
       end
       default: begin
         name = "seq_retry_load"; register = "u_seq.u_retry.state_reg"; from = 0; to = 8;
@@ -148,12 +160,13 @@
   endfunction
 
   // Output bytes of a job that differ from the model, never written or
-  // written more than once; no check fails here
-  function string state_output(sk_layer layer);
+  // written more than once
+  function string state_output(sk_layer layer, output bit exact);
     int unsigned differ = 0;
     int unsigned missing = 0;
     int unsigned repeated = 0;
 
+    exact = 0;
     if (env.scoreboard.run_model(layer, layer.k) != 0) return "not compared, model failed";
     for (int unsigned y = 0; y < layer.ho; y++) begin
       for (int unsigned x = 0; x < layer.wo; x++) begin
@@ -167,7 +180,8 @@
         end
       end
     end
-    if (differ == 0 && missing == 0 && repeated == 0) return "exact, written once";
+    exact = differ == 0 && missing == 0 && repeated == 0;
+    if (exact) return "exact, written once";
     return $sformatf("%0d bytes differ, %0d never written, %0d written more than once", differ,
                      missing, repeated);
   endfunction
@@ -179,9 +193,12 @@
   // recovery, the output unit, the input transform, the DMA clients and the
   // registers' job state is flipped once, in its own job, from a value it
   // holds in normal work to one bit away. The flipped job must end within its
-  // job bound plus the stall bound and the stop bound, with a specified
-  // status, and is counted once. Its status and output are logged, not
-  // checked. A clean job follows each one and must end OK and exact, so no
+  // job bound plus the stall bound and the stop bound, and within the stall
+  // and stop bounds of the flip, with a specified status, and is counted
+  // once. If it ends OK, its output must be exact
+  // and written once; any other status is accepted. Its error log may
+  // overflow, because a flipped issue register fails every window of a
+  // chunk. A clean job follows each one and must end OK and exact, so no
   // flipped state outlives its job. The decoder load state of the recovery
   // is flipped in the sparse build only.
   task state_flips();
@@ -190,6 +207,8 @@
     int unsigned     status;
     int unsigned     suspect;
     int unsigned     data0       [$];
+    int unsigned     data1       [$];
+    bit              overflow;
     longint unsigned bound;
     longint unsigned flip_cycle;
     bit              ended;
@@ -211,6 +230,7 @@
       int unsigned to;
       int unsigned result;
       bit          late;
+      bit          exact;
 
       state_site(site, name, register, from, to, late);
       if (site == FlipLoad && !env.sparse) begin
@@ -253,6 +273,9 @@
       if (!ended) return;
 
       sk_report::check(retry_flips == 1, $sformatf("%s: the flip was not made", what));
+      sk_report::check(job_end_cycle - flip_cycle <= StallBound + stop_bound(), $sformatf(
+                       "%s: ended %0d cycles after the flip, above the stall and stop bounds",
+                       what, job_end_cycle - flip_cycle));
       env.read(sk_reg::status, status);
       env.read(sk_reg::suspect, suspect);
       env.read(sk_reg::job_count, count_after);
@@ -261,15 +284,19 @@
                        "%s: status 0x%02h is not a specified code", what, result));
       sk_report::check(count_after == count_before + 1, $sformatf(
                        "%s: JOB_COUNT moved by %0d, expected 1", what, count_after - count_before));
-      retry_log(what, data0);
-      output_text = state_output(layer);
+      read_log(data0, data1, overflow);
+      foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
+      output_text = state_output(layer, exact);
+      sk_report::check(result != sk_reg::result_ok || exact, $sformatf(
+                       "%s: ended OK with output %s", what, output_text));
       env.write_check.tolerated = null;
       env.write_check.remove(layer);
       clear_job_state();
       $display(
-          "MEASURE state_flips %s: %s %0d to %0d, %s, suspect 0x%08h, end %0d cycles after the flip (bound %0d), %0d log entries, output %s",
+          "MEASURE state_flips %s: %s %0d to %0d, %s, suspect 0x%08h, end %0d cycles after the flip (bound %0d), %0d log entries (%s), output %s",
           name, register, from, to, result_name(result), suspect,
-          (flip_cycle == 0) ? 0 : job_end_cycle - flip_cycle, bound, data0.size(), output_text);
+          (flip_cycle == 0) ? 0 : job_end_cycle - flip_cycle, bound, data0.size(),
+          overflow ? "overflow" : "no overflow", output_text);
 
       // clean job
       clean = state_layer($sformatf("state_%s_clean", name));
