@@ -191,16 +191,17 @@
   // -------------------------------------------------------------------------
   // Every control state register of the sequencer, its pass walk and
   // recovery, the output unit, the input transform, the DMA clients and the
-  // registers' job state is flipped once, in its own job, from a value it
-  // holds in normal work to one bit away. The flipped job must end within its
-  // job bound plus the stall bound and the stop bound, and within the stall
-  // and stop bounds of the flip, with a specified status, and is counted
-  // once. If it ends OK, its output must be exact
-  // and written once; any other status is accepted. Its error log may
-  // overflow, because a flipped issue register fails every window of a
-  // chunk. A clean job follows each one and must end OK and exact, so no
-  // flipped state outlives its job. The decoder load state of the recovery
-  // is flipped in the sparse build only.
+  // registers' job state, and the write client's read end, is flipped once,
+  // in its own job, from a value it holds in normal work to one bit away.
+  // The pass walk is flipped twice, from scan to idle and from emit to
+  // region. The flipped job must end within its job bound plus the stall
+  // bound and the stop bound, and within the stall and stop bounds of the
+  // flip, with a specified status, and is counted once. If it ends OK, its
+  // output must be exact and written once; any other status is accepted.
+  // Its error log may overflow, because a flipped issue register fails every
+  // window of a chunk. A clean job follows each one and must end OK and
+  // exact, so no flipped state outlives its job. The decoder load state of
+  // the recovery is flipped in the sparse build only.
   task state_flips();
     int unsigned     count_before;
     int unsigned     count_after;
