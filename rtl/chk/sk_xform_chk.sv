@@ -68,7 +68,8 @@ module sk_xform_chk (
   // =========================================================================
   // The next fill is taken once the windows of the last one are issued, so
   // several can be in flight. Writes go to the oldest command that still
-  // expects writes, and each vf_done ends the oldest command.
+  // expects writes, and each vf_done ends the oldest command. The end of a
+  // job clears the issue state, so the model starts again from empty.
   localparam int QD = 4;
 
   logic [1:0] head;
@@ -89,7 +90,7 @@ module sk_xform_chk (
   wire        wr_open = (wr_ptr - head) < open[1:0] || open == 3'(QD);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || clear) begin
       head   <= '0;
       wr_ptr <= '0;
       open   <= '0;
