@@ -144,9 +144,9 @@ its cache in `build/ccache`, which a clean clone starts empty.
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the dense and the sparse build |
 | `elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
-| `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default) |
+| `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default). The top-level testbenches are built with line and user coverage (`COV=0` leaves it out) |
 | `test-long` | The information-only layer figures (`rate_c256`, `rate_c512`, `rate_c2048`, `conv1_rate`), `sparse_space_long` and the further seeds of the random tests (outside CI, not yet run in this form) |
-| `coverage` | Both testbenches built with line and user coverage in their own folder, the CI lists run on them, and the line, branch and cover-point figures per build against 90% (outside CI: not yet run, so no figure exists) |
+| `coverage` | The line, branch and cover-point figures per build of the CI runs of `make test`, against 90% of lines and branches; a run that fails as a listed known issue and leaves no coverage file is named and left out |
 | `mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its test, with the tally; the top-level rows of each build share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
