@@ -611,9 +611,20 @@ exactly the row's one-line change with every other line at its old text. Each
 row then runs its test on every seed, as a row built on its own does, and the
 kill rule is unchanged. The clean runs use ``+MUTANT=0`` on the same binary.
 The two arms share one context width and sign, which keeps the change exact
-for the unsigned expressions that all 22 rows mutate. A row whose change does
+for the unsigned expressions that all 32 rows mutate. A row whose change does
 not lie inside one condition or right-hand side, or every row when the shared
-build fails, is built on its own copy instead. ``make mutants`` still builds
+build fails, is built on its own copy instead.
+
+The unit rows are shared in the same way, with one copy per unit testbench
+(cluster, xform, secded and spad_bank) that holds every row of that testbench.
+``dv/unit/Makefile`` reads the selector package ahead of the testbench's own
+sources when it is named in ``MUTANT_FILES``, and adds ``MUTANT_ARGS`` to every
+run. The clean run (``+MUTANT=0``) builds the testbench, and each row then
+reruns its seeds on that binary with ``VERILATOR=true``, which leaves the build
+as it is. The dense copy is built first and the sparse copy after it, each with
+all of ``JOBS``, and the dense runs go on while the sparse copy builds. The
+unit testbenches build one per four jobs (at least one), with two compile jobs
+each, beside the top-level builds. ``make mutants`` still builds
 each row on its own copy with only its line changed. It stays outside CI and
 serves as the cross-check. Built on its own copy for the timing below, m07
 was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and

@@ -9,11 +9,14 @@ never to rtl/. A unit test (unit:<name>) runs through dv/unit/Makefile, a
 top-level test (top:<test>) is built by the top Makefile's testbench recipe
 and run on every seed that dv/run_tests.py names for the test, stopping at the
 first failing seed. A test of the sparse list alone runs on the sparse
-build. With --shared, the top-level rows of each build are written into one
-copy, each guarded by its row number, and built once; each row's runs then
-select it with +MUTANT=<number>, and the clean runs use +MUTANT=0. The clean
+build. With --shared, the top-level rows of each build, and the unit rows of
+each unit testbench, are written into one copy, each guarded by its row
+number, and built once; each row's runs then select it with +MUTANT=<number>,
+and the clean runs use +MUTANT=0. The two top-level copies build one after
+the other, and a build's runs go on while the next one builds. The clean
 tree is built and run first for every test in use; a test that fails on the
-clean tree can kill nothing, so its mutants count as failures of the run. An equivalent row (eqy:<id>) is proved with eqy
+clean tree can kill nothing, so its mutants count as failures of the run.
+An equivalent row (eqy:<id>) is proved with eqy
 and dv/mutants/eqy/<id>.eqy on a clean copy (gold) and a mutated copy (gate);
 only a PASS from eqy counts.
 
@@ -142,8 +145,10 @@ def guarded_line(row, text):
     return None
 
 
-def write_schema(copy_root, located, build):
-    """Guard every row's line in the copy; return the rows that could not be."""
+def write_schema(copy_root, located, build=None):
+    """Guard every row's line in the copy; return the rows that could not be.
+    The selector package joins the build's file list, or for a unit
+    testbench is handed to dv/unit/Makefile as MUTANT_FILES."""
     left = []
     by_file = {}
     for row, where in located:
@@ -158,6 +163,8 @@ def write_schema(copy_root, located, build):
                 lines[number - 1] = text
         (copy_root / path).write_text("\n".join(lines))
     (copy_root / SELECTOR_FILE).write_text(SELECTOR)
+    if build is None:
+        return left
     file_list = copy_root / BUILDS[build][0]
     entries = file_list.read_text().splitlines()
     at = next(i for i, line in enumerate(entries) if line.startswith("rtl/"))
@@ -180,6 +187,7 @@ class Runner:
         for index in range(args.jobs):
             self.slots.put(self.build / f"slot{index}")
         self.lock = threading.Lock()
+        self.start = time.time()
         self.baseline = {}
         self.env = dict(os.environ)
         if args.ccache and shutil.which("ccache"):
@@ -275,15 +283,26 @@ class Runner:
                 return "killed", f"{test}.{seed_name}: {first_failure(text, code)}", total, times
         return "survived", "", total, times
 
-    def unit_target(self, slot, name, tag, timeout):
+    def unit_target(self, slot, name, tag, timeout, jobs=2, select=None, built=False):
+        """Build and run one unit testbench. With select, the copy holds the
+        selector package and the runs get +MUTANT=<select>; built reruns the
+        testbench already built there (VERILATOR=true leaves it as it is)."""
         unit_build = slot / "build" / "unit"
         binary = unit_build / name / UNIT_BINARIES[name]
-        if binary.exists():
+        if binary.exists() and not built:
             binary.unlink()
         for old in (unit_build / name).glob("*.log") if (unit_build / name).exists() else []:
             old.unlink()
-        cmd = ["make", "-C", "dv/unit", name, f"BUILD={unit_build}", "JOBS=2"]
+        cmd = ["make", "-C", "dv/unit", name, f"BUILD={unit_build}", f"JOBS={jobs}"]
+        if select is not None:
+            cmd += [f"MUTANT_FILES={SELECTOR_FILE}", f"MUTANT_ARGS=+MUTANT={select}"]
+        if built:
+            cmd += ["VERILATOR=true"]
+        if built and not binary.exists():
+            return "no-build", f"unit {name} has no testbench to rerun", 0.0
         code, seconds = self.command(cmd, self.logs / f"{tag}.unit.log", slot, timeout)
+        for log in (unit_build / name).glob("*.log") if select is not None else []:
+            shutil.copy2(log, self.logs / f"{tag}.{name}.{log.name}")
         if not binary.exists():
             return ("timeout" if code is None else "no-build"), "", seconds
         if code is None:
@@ -385,10 +404,10 @@ class Runner:
         finally:
             self.slots.put(slot)
 
-    def run_schema(self, located, build="dense"):
-        """Build the top-level rows of one build once and run each row's test
-        under its selector value. Rows that cannot be guarded, or every row
-        when the shared build fails, are returned for builds of their own."""
+    def build_schema(self, located, build):
+        """Guard the top-level rows of one build in one copy and build it.
+        Returns the copy, its binary or None, the guarded rows, and the rows
+        left for builds of their own (every row when the shared build fails)."""
         name = "schema" if build == "dense" else f"schema_{build}"
         slot = self.build / name
         self.fresh_copy(slot)
@@ -398,16 +417,18 @@ class Runner:
         for row, _ in left:
             self.report(f"{row['id']}: change not inside one expression, built on its own")
         if not guarded:
-            return [], left
+            return name, slot, None, [], left
         built, _, build_s, binary = self.build_top(slot, name, self.args.build_jobs, build)
         self.report(f"shared {build} build of {len(guarded)} top-level rows: "
                     f"{'built' if built else 'failed, every row built on its own'} "
                     f"({build_s:.0f} s)")
         if not built:
-            return [], located
+            return name, slot, None, [], located
         self.schema_build_s[build] = build_s
+        return name, slot, binary, guarded, left
 
-        # Clean runs
+    def run_schema(self, name, slot, binary, guarded):
+        """Clean runs under +MUTANT=0, then each row's test under its number."""
         tests = sorted({row["test"].split(":", 1)[1] for row, _ in guarded})
         baseline = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.run_jobs) as pool:
@@ -421,7 +442,6 @@ class Runner:
                 verdict = "pass" if status == "survived" else f"FAIL {check}"
                 self.report(f"clean top:{test} (+MUTANT=0): {verdict} (run {run_s:.0f} s)")
 
-        # One run of its test per row
         def one(row):
             test = row["test"].split(":", 1)[1]
             base = baseline[test]
@@ -434,12 +454,75 @@ class Runner:
             return row, (status, check, 0.0, run_s)
 
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.run_jobs) as pool:
-            results = list(pool.map(one, [row for row, _ in guarded]))
+            return list(pool.map(one, [row for row, _ in guarded]))
+
+    def run_top_schemas(self, by_build):
+        """The shared top-level builds one after the other, each with every
+        compile job; a build's runs start while the next one builds."""
+        results, left, pending = [], [], []
+        with concurrent.futures.ThreadPoolExecutor(max_workers=1) as runs:
+            for build in ("dense", "sparse"):
+                if build not in by_build:
+                    continue
+                name, slot, binary, guarded, rest = self.build_schema(by_build[build], build)
+                left += rest
+                if binary is not None:
+                    pending.append(runs.submit(self.run_schema, name, slot, binary, guarded))
+            for future in pending:
+                results += future.result()
+        return results, left
+
+    def run_unit_schema(self, name, located):
+        """One copy of a unit testbench holding all of its guarded rows, built
+        once by its clean run (+MUTANT=0); the rows then rerun it in turn."""
+        slot = self.build / f"unit_{name}"
+        self.fresh_copy(slot)
+        left = write_schema(slot, located)
+        left_ids = {row["id"] for row, _ in left}
+        guarded = [(row, where) for row, where in located if row["id"] not in left_ids]
+        for row, _ in left:
+            self.report(f"{row['id']}: change not inside one expression, built on its own")
+        if not guarded:
+            return [], left
+        test = f"unit:{name}"
+        status, check, seconds = self.unit_target(slot, name, f"unit_{name}.clean",
+                                                  self.args.build_timeout,
+                                                  self.args.unit_build_jobs, 0)
+        if status in ("no-build", "timeout") and not check:
+            self.report(f"shared build of unit {name}: failed, every row built on its own "
+                        f"({seconds:.0f} s)")
+            return [], located
+        verdict = "pass" if status == "survived" else f"FAIL {check}"
+        self.report(f"clean {test} (+MUTANT=0): {verdict} (build and run {seconds:.0f} s)")
+        with self.lock:
+            self.baseline[test] = {"ok": status == "survived", "check": check,
+                                   "build": seconds, "run": 0.0, "limits": {}}
+        if status != "survived":
+            return [(row, ("clean-fail", check, 0.0, 0.0)) for row, _ in guarded], left
+        limit = max(600.0, self.args.timeout_factor * seconds)
+        results = []
+        for row, _ in guarded:
+            status, check, run_s = self.unit_target(slot, name, row["id"], limit,
+                                                    select=int(row["id"][1:]), built=True)
+            self.report(f"{row['id']} {row['unit']:11s} {row['test']:18s} {status:9s} "
+                        f"{check[:90]} (shared build, run {run_s:.0f} s)")
+            results.append((row, (status, check, 0.0, run_s)))
+        return results, left
+
+    def run_unit_schemas(self, located):
+        by_test = {}
+        for row, where in located:
+            by_test.setdefault(row["test"].split(":", 1)[1], []).append((row, where))
+        results, left = [], []
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.unit_jobs) as pool:
+            for done, rest in pool.map(lambda item: self.run_unit_schema(*item), by_test.items()):
+                results += done
+                left += rest
         return results, left
 
     def report(self, text):
         with self.lock:
-            print(text, flush=True)
+            print(f"[{(time.time() - self.start) / 60:5.1f} min] {text}", flush=True)
 
 
 def first_failure(text, code):
@@ -504,6 +587,10 @@ def main():
                         help="compile jobs of the shared build")
     parser.add_argument("--run-jobs", type=int, default=2,
                         help="top-level runs at a time on the shared build")
+    parser.add_argument("--unit-jobs", type=int, default=1,
+                        help="shared unit testbenches built and run at a time")
+    parser.add_argument("--unit-build-jobs", type=int, default=2,
+                        help="compile jobs of each shared unit testbench build")
     parser.add_argument("--build-timeout", type=float, default=3600.0)
     parser.add_argument("--run-timeout", type=float, default=1800.0)
     parser.add_argument("--timeout-factor", type=float, default=5.0)
@@ -564,21 +651,26 @@ def main():
         run_own(runner, located)
         return 0 if all(r["ok"] for r in runner.baseline.values()) else 1
     shared = [(row, where) for row, where in located
-              if args.shared and row["test"].startswith("top:")]
+              if args.shared and row["test"].split(":", 1)[0] in ("top", "unit")]
     shared_ids = {row["id"] for row, _ in shared}
     by_build = {}
     for row, where in shared:
-        by_build.setdefault(runner.build_of(row["test"].split(":", 1)[1]), []).append((row, where))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(by_build))) as side:
-        schemas = [side.submit(runner.run_schema, rows_of, build)
-                   for build, rows_of in by_build.items()]
+        if row["test"].startswith("top:"):
+            by_build.setdefault(runner.build_of(row["test"].split(":", 1)[1]), []).append(
+                (row, where))
+    unit_rows = [(row, where) for row, where in shared if row["test"].startswith("unit:")]
+    phase_start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as side:
+        top = side.submit(runner.run_top_schemas, by_build)
+        units = side.submit(runner.run_unit_schemas, unit_rows)
         results = run_own(runner, [(row, n) for row, n in located if row["id"] not in shared_ids])
-        shared_results, left = [], []
-        for schema in schemas:
-            done, rest = schema.result()
-            shared_results += done
-            left += rest
-    results += shared_results + run_own(runner, left)
+        runner.report(f"rows of their own: {(time.time() - phase_start) / 60:.1f} minutes")
+        results_unit, left = units.result()
+        runner.report(f"unit testbenches: {(time.time() - phase_start) / 60:.1f} minutes")
+        results_top, rest = top.result()
+        runner.report(f"top-level builds and runs: {(time.time() - phase_start) / 60:.1f} minutes")
+        left += rest
+    results += results_unit + results_top + run_own(runner, left)
 
     # Tally
     order = {row["id"]: i for i, (row, _) in enumerate(located)}

@@ -16,6 +16,12 @@ VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-P
 # A testbench instance that leaves a port out fails the build.
 PIN_CHECK := -Werror-PINMISSING
 
+# Mutant runs only: sources read ahead of each testbench's own, and
+# arguments added to every run
+MUTANT_FILES ?=
+MUTANT_ARGS  ?=
+VL_FLAGS     += $(MUTANT_FILES)
+
 # Seeds, by readable name
 SEED_OAK    := 1
 SEED_PINE   := 3
@@ -35,7 +41,7 @@ SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fi
 # Each run must exit 0 and print its tally with no failure, unless
 # dv/known_issues.txt lists it as unit_<testbench>.<seed>
 define run_unit
-	cd $(ROOT) && $(1) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
+	cd $(ROOT) && $(1) $(MUTANT_ARGS) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
 	  if grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]; then exit 0; fi; \
 	  name=unit_$$(basename $$(dirname $(2))).$$(basename $(2)); \
 	  if grep -q "^$$name |" dv/known_issues.txt; then echo "KNOWN $$name"; exit 0; fi; \
