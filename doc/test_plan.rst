@@ -660,7 +660,8 @@ cache and a load average of 21 to 25 from other work, one more sparse
 testbench build of three compile jobs among it. The two shared builds ran side
 by side with two compile jobs each, beside three unit testbench builds or
 proofs of two jobs each, so ``JOBS=4`` gave up to ten compile processes. The
-shared builds set the length of the run, as the phases below show.
+shared builds set the length of the run, as the phases below show. That run
+predates the shared unit builds and the top-level copies built in turn.
 
 ==========================================  ==========  =====================
 Phase                                       Wall clock  Ended after
