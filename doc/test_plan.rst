@@ -677,6 +677,27 @@ seeds), two at a time
 Sparse rows, two at a time                  3.7 min     59.1 min
 ==========================================  ==========  =====================
 
+With the shared unit builds and the top-level copies built in turn, ``make
+mutants-ci JOBS=4`` gave every row the same verdict and the same first failing
+check as the run above, and m15 proved. It took 32.3 min on the same machine
+at a load average of 20 to 22, with 60.1 min of user CPU time and 6.3 min of
+system time (``/usr/bin/time -v``), and no compiler cache. Its phases are
+listed below.
+
+==========================================  ==========  =====================
+Phase                                       Wall clock  Ended after
+==========================================  ==========  =====================
+eqy proofs, three at a time                 15.4 min    15.4 min
+Unit testbenches, one at a time, each       18.5 min    18.5 min
+built once with two compile jobs
+Shared dense build (17 rows), four jobs     20.0 min    20.0 min
+Dense clean runs, two at a time             0.6 min     20.6 min
+Dense rows, two at a time                   4.8 min     25.4 min
+Shared sparse build (5 rows), four jobs     8.3 min     28.3 min
+Sparse clean runs, two at a time            0.8 min     29.1 min
+Sparse rows, two at a time                  3.1 min     32.2 min
+==========================================  ==========  =====================
+
 An earlier run of the first 30 rows inside ``.ci/run`` on a clean clone
 (eight cores, with one synthesis run beside it and a compiler cache) took
 7.6 min, of which the shared top-level build took 3.4 min.
