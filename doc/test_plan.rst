@@ -629,9 +629,20 @@ exactly the row's one-line change with every other line at its old text. Each
 row then runs its test on every seed, as a row built on its own does, and the
 kill rule is unchanged. The clean runs use ``+MUTANT=0`` on the same binary.
 The two arms share one context width and sign, which keeps the change exact
-for the unsigned expressions that all 22 rows mutate. A row whose change does
+for the unsigned expressions that all 32 rows mutate. A row whose change does
 not lie inside one condition or right-hand side, or every row when the shared
-build fails, is built on its own copy instead. ``make mutants`` still builds
+build fails, is built on its own copy instead.
+
+The unit rows are shared in the same way, with one copy per unit testbench
+(cluster, xform, secded and spad_bank) that holds every row of that testbench.
+``dv/unit/Makefile`` reads the selector package ahead of the testbench's own
+sources when it is named in ``MUTANT_FILES``, and adds ``MUTANT_ARGS`` to every
+run. The clean run (``+MUTANT=0``) builds the testbench, and each row then
+reruns its seeds on that binary with ``VERILATOR=true``, which leaves the build
+as it is. The dense copy is built first and the sparse copy after it, each with
+all of ``JOBS``, and the dense runs go on while the sparse copy builds. The
+unit testbenches build one per four jobs (at least one), with two compile jobs
+each, beside the top-level builds. ``make mutants`` still builds
 each row on its own copy with only its line changed. It stays outside CI and
 serves as the cross-check. Built on its own copy for the timing below, m07
 was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and
@@ -667,7 +678,8 @@ cache and a load average of 21 to 25 from other work, one more sparse
 testbench build of three compile jobs among it. The two shared builds ran side
 by side with two compile jobs each, beside three unit testbench builds or
 proofs of two jobs each, so ``JOBS=4`` gave up to ten compile processes. The
-shared builds set the length of the run, as the phases below show.
+shared builds set the length of the run, as the phases below show. That run
+predates the shared unit builds and the top-level copies built in turn.
 
 ==========================================  ==========  =====================
 Phase                                       Wall clock  Ended after
@@ -681,6 +693,27 @@ Shared sparse build (5 rows)                53.9 min    53.9 min
 Sparse clean runs (sparse_random, four      1.5 min     55.4 min
 seeds), two at a time
 Sparse rows, two at a time                  3.7 min     59.1 min
+==========================================  ==========  =====================
+
+With the shared unit builds and the top-level copies built in turn, ``make
+mutants-ci JOBS=4`` gave every row the same verdict and the same first failing
+check as the run above, and m15 proved. It took 32.3 min on the same machine
+at a load average of 20 to 22, with 60.1 min of user CPU time and 6.3 min of
+system time (``/usr/bin/time -v``), and no compiler cache. Its phases are
+listed below.
+
+==========================================  ==========  =====================
+Phase                                       Wall clock  Ended after
+==========================================  ==========  =====================
+eqy proofs, three at a time                 15.4 min    15.4 min
+Unit testbenches, one at a time, each       18.5 min    18.5 min
+built once with two compile jobs
+Shared dense build (17 rows), four jobs     20.0 min    20.0 min
+Dense clean runs, two at a time             0.6 min     20.6 min
+Dense rows, two at a time                   4.8 min     25.4 min
+Shared sparse build (5 rows), four jobs     8.3 min     28.3 min
+Sparse clean runs, two at a time            0.8 min     29.1 min
+Sparse rows, two at a time                  3.1 min     32.2 min
 ==========================================  ==========  =====================
 
 An earlier run of the first 30 rows inside ``.ci/run`` on a clean clone
