@@ -22,6 +22,10 @@ MUTANT_FILES ?=
 MUTANT_ARGS  ?=
 VL_FLAGS     += $(MUTANT_FILES)
 
+# Testbenches whose checking loops Verilator would otherwise unroll into
+# some hundred megabytes of C++
+TB_UNROLL := --unroll-count 4
+
 # Seeds, by readable name
 SEED_OAK    := 1
 SEED_PINE   := 3
@@ -88,7 +92,7 @@ cluster:
 # The sparse cluster's model is about 55 MB of C++, which takes over 20
 # minutes at the default -Os, so it is compiled at -O0.
 cluster_sparse:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_cluster_sparse \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) $(TB_UNROLL) --top-module tb_cluster_sparse \
 	  -Mdir $(BUILD)/cluster_sparse rtl/sk_pe.v rtl/sk_array.v rtl/sk_acc_stage.v rtl/sk_secded_enc.v \
 	  rtl/sk_secded_dec.v rtl/sk_secded_word.v rtl/sk_sparse_walk.v rtl/sk_cluster.v \
 	  rtl/chk/sk_cluster_chk.sv rtl/chk/sk_array_chk.sv dv/unit/cluster_sparse/tb_cluster_sparse.sv
@@ -96,11 +100,11 @@ cluster_sparse:
 	$(call run_unit,$(BUILD)/cluster_sparse/Vtb_cluster_sparse +verilator+rand+reset+2 +seed=$(SEED_ROWAN),$(BUILD)/cluster_sparse/rowan)
 
 out:
-	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -Mdir $(BUILD)/out \
+	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) $(TB_UNROLL) --top-module tb_out -Mdir $(BUILD)/out \
 	  -f dv/unit/out/tb_out.f
 	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/out/oak)
 	$(call run_unit,$(BUILD)/out/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out/pine)
-	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_out -GSPARSE=1 -Mdir $(BUILD)/out_sparse \
+	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) $(TB_UNROLL) --top-module tb_out -GSPARSE=1 -Mdir $(BUILD)/out_sparse \
 	  -f dv/unit/out/tb_out.f
 	$(call run_unit,$(BUILD)/out_sparse/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_OAK) +seed=$(SEED_OAK),$(BUILD)/out_sparse/oak)
 	$(call run_unit,$(BUILD)/out_sparse/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out_sparse/pine)
