@@ -48,27 +48,26 @@ VL_FLAGS   := --binary --timing --assert --vpi -Wno-fatal -Wno-lint -Wno-style -
               -O2 -j $(JOBS) $(VL_CXX) -CFLAGS "-I$(CURDIR)/include -I$(CURDIR)/dv/model"
 COV_DIR    := $(BUILD)/coverage
 
-# Top-level tests: name and seed; seeds have readable names in dv/tb
-TOP_TESTS  := regs_reset desc_errors dense_random dense_target reset_mid act_fill_rate \
-              ring_wrap irq_status error_log queue_meet header_sync \
-              bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile ram_double_errors \
-              retry_third_failure retry_weight_dbe retry_stages retry_target retry_stream \
-              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew detect_drain_addr \
-              deep_channels region_bounds deep_extremes dim_limits thin_layers wide_random \
-              stride_limits vfill_ready_hold flip_no_hang flip_completion \
-              conv1_random conv1_clean conv1_limits conv1_retry \
-              fault_campaign conv1_campaign sparse_wfmt spad_two_dbe \
-              state_flips act_refetch_deep
+# Top-level tests: name and seed; seeds have readable names in dv/tb. The
+# longest runs come first, so that the parallel runs end together.
+TOP_TESTS := fault_campaign region_bounds act_refetch_deep state_flips retry_target deep_channels \
+             conv1_campaign wide_random dim_limits conv1_retry regs_reset desc_errors dense_random \
+             dense_target reset_mid act_fill_rate ring_wrap irq_status error_log queue_meet \
+             header_sync bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile \
+             ram_double_errors retry_third_failure retry_weight_dbe retry_stages retry_stream \
+             detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew \
+             detect_drain_addr deep_extremes thin_layers stride_limits vfill_ready_hold flip_no_hang \
+             flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe
 
 # Layer figures for information only, outside CI (make test-long)
 TOP_TESTS_LONG := rate_c256 rate_c512 rate_c2048 conv1_rate
 
 # Top-level tests of the sparse build
-TOP_TESTS_SPARSE := regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
-                    sparse_format sparse_retry sparse_reset sparse_target \
-                    sparse_head_group sparse_head_repair sparse_head_stop sparse_head_deep \
-                    sparse_lane_last sparse_acc_group sparse_wrap sparse_space sparse_conv1_limits \
-                    sparse_recovery_cost sparse_campaign state_flips sparse_unused_slots
+TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign state_flips sparse_conv1_limits \
+                    regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
+                    sparse_format sparse_retry sparse_reset sparse_target sparse_head_group \
+                    sparse_head_repair sparse_head_stop sparse_head_deep sparse_lane_last sparse_acc_group \
+                    sparse_wrap sparse_unused_slots
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal formal-extra clean

@@ -1612,27 +1612,45 @@ c_walk_addr_fail     The walker's weight or V address check fails
 4.3 Results
 -----------
 
-No figure has been measured yet. Both builds were verilated with coverage and
-the cover properties, but on a machine running at a load average of 30 to 45
-neither compile finished before it was stopped, so ``make coverage`` has not
-run on the CI runs and its figures, the uncovered areas and the cost of the
-instrumentation are not known. The script was checked on the coverage file of
-a unit testbench run.
+The figures below come from the CI runs of ``make test`` on a clean clone,
+read by ``make coverage``. Runs that fail as listed known issues and stop
+before they write a coverage file are named and left out: sparse_conv1_limits
+and sparse_recovery_cost in the sparse build.
+
+========  ====  ==============  ==============  ===================
+Build     Runs  Lines           Branches        Cover points hit
+========  ====  ==============  ==============  ===================
+Dense     82    622 of 649,     1,264 of 1,316  21 of 24
+                95.8%           96.0%
+Sparse    38    849 of 885,     1,575 of 1,658  19 of 28
+                95.9%           95.0%
+========  ====  ==============  ==============  ===================
+
+The cover points never hit are listed in the known issues
+(cover_points_unhit). Instrumentation adds about a third to the compile time
+of a top-level testbench and about 30% to its run time, which is less than a
+second build and a second run of the CI lists would cost.
 
 5 Continuous integration
 ========================
 
 ``.ci/run`` installs the Python packages, checks the tools and runs the test
-command of the README, which builds every testbench once. The top-level
-goals run two at a time: lint, elaboration and the proofs beside the tests,
-and the coverage report and the mutants after the tests. Inside ``make
-test``, the model tests, the unit testbenches and the two top-level builds
-run side by side, and then the dense and the sparse runs, each on half the
-cores. The unit testbenches build with their longest first. They were started four
-at a time already, as a dry run with a stand-in compiler shows, and the
-sparse cluster's build, the last in the list and compiled as two large files
-on two cores, is the likely cause of the load of 2. That cause has not been
-confirmed by a timed run.
+command of the README, ``make lint elab test coverage formal mutants-ci``,
+one goal after the other. Inside ``make test``, the model tests, the unit
+testbenches and the two top-level builds run side by side, and then the dense
+and the sparse runs, each on half the cores, with the longest runs started
+first. Verilator's C++ is compiled file by file with long functions split
+(``--output-groups 0 --output-split-cfuncs 1000``), and the code that runs
+once at start-up is compiled without optimization, so a top-level build takes
+a few minutes instead of a quarter of an hour. ``make coverage`` reads the
+files of the same runs, and ``make mutants-ci`` builds one guarded copy per
+unit testbench and per top-level build.
+
+A clean-clone run of ``.ci/run`` on the 8-core machine took 33 min 50 s, with
+171 minutes of processor time (user and system). The target of half an hour
+is missed by about four minutes; the longest runs now start first, which that
+run did not yet do. The 2-core figure has not been measured; the processor
+time gives at least 86 minutes there.
 
 The layer figures for information and the further seeds of the random tests
 run in ``make test-long``, outside CI, on the same binaries. They are listed

@@ -38,6 +38,8 @@ and one level interrupt reports completion and errors.
   position p can run on array p + 1 (guest) so that software can balance
   the arrays. A block-list double error is repaired from the kept tables,
   and a weight bank double error in one block reads only that block again.
+  Every chunk command carries a tag that returns with its done, so a
+  dropped command is found at the next done.
   The home and guest V of an array share one RAM word. 1x1 layers take
   dense int8 weights in this build.
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
@@ -75,13 +77,14 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (467 corrected, 1,220 detected and recovered, 313 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
+| Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 95.8% of lines, 96.0% of branches; sparse 95.9% and 95.0%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
 | Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (83 corrected, 176 detected and recovered, 41 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 100.00% (155 corrected, 155 detected and recovered, 190 harmless, none stopped or missed) | `make test` (`sparse_campaign`) |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 100.00% (140 corrected, 175 detected and recovered, 184 harmless, 1 detected and stopped, none missed) | `make test` (`sparse_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
 The sparse figure was 0.501 before the pass gap was removed and the decoder
@@ -135,7 +138,9 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test coverage formal mutants-ci
 
-`.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
+A clean-clone run of `.ci/run` on an 8-core machine took 33 min 50 s and 171
+minutes of processor time, against the requirements' half an hour; it has not
+been timed on two cores. `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
 `make formal` also needs SymbiYosys with yices, bitwuzla and yosys-abc.
