@@ -1646,11 +1646,10 @@ a few minutes instead of a quarter of an hour. ``make coverage`` reads the
 files of the same runs, and ``make mutants-ci`` builds one guarded copy per
 unit testbench and per top-level build.
 
-A clean-clone run of ``.ci/run`` on the 8-core machine took 33 min 50 s, with
-171 minutes of processor time (user and system). The target of half an hour
-is missed by about four minutes; the longest runs now start first, which that
-run did not yet do. The 2-core figure has not been measured; the processor
-time gives at least 86 minutes there.
+A clean-clone run of ``.ci/run`` on the 8-core machine took 27 min 0 s, with
+154 minutes of processor time (user and system), within the half hour. The
+2-core figure has not been measured; the processor time gives at least 77
+minutes there.
 
 The layer figures for information and the further seeds of the random tests
 run in ``make test-long``, outside CI, on the same binaries. They are listed
