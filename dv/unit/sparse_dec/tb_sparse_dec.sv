@@ -668,6 +668,20 @@ module tb_sparse_dec #(
     load_cycles = cycles;
   endtask
 
+  // One block list entry: written exactly as often as wanted, and with the
+  // expected value when written
+  task automatic check_entry(string name, int r, int i, int want, inout int bad);
+    if (list_writes[r][i] != want) begin
+      if (bad++ < 4)
+        fail($sformatf(
+             "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
+    end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
+      if (bad++ < 4)
+        fail($sformatf("%s array %0d list entry %0d is %h, expected %h", name, r, i, list[r][i],
+                       exp_entry[r][i]));
+    end
+  endtask
+
   task automatic check_group(string name, int nkb);
     int bad = 0;
     for (int r = 0; r < SK_NARR; r++) begin
@@ -684,21 +698,7 @@ module tb_sparse_dec #(
       end
       for (int i = 0; i < 64; i++) begin
         int want = i < n ? 1 : 0;
-        if (list_writes[r][i] != want) begin
-          if (bad++ < 4)
-            fail($sformatf(
-                 "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
-        end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
-          if (bad++ < 4)
-            fail($sformatf(
-                 "%s array %0d list entry %0d is %h, expected %h",
-                 name,
-                 r,
-                 i,
-                 list[r][i],
-                 exp_entry[r][i]
-                 ));
-        end
+        check_entry(name, r, i, want, bad);
       end
       for (int a = 0; a < 256; a++) begin
         int want = a < 4 * n ? 1 : 0;
@@ -1092,21 +1092,7 @@ module tb_sparse_dec #(
       int n = arrays[r] ? exp_entry[r].size() : 0;
       for (int i = 0; i < 64; i++) begin
         int want = i < n ? 1 : 0;
-        if (list_writes[r][i] != want) begin
-          if (bad++ < 4)
-            fail($sformatf(
-                 "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
-        end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
-          if (bad++ < 4)
-            fail($sformatf(
-                 "%s array %0d list entry %0d is %h, expected %h",
-                 name,
-                 r,
-                 i,
-                 list[r][i],
-                 exp_entry[r][i]
-                 ));
-        end
+        check_entry(name, r, i, want, bad);
       end
       for (int a = 0; a < 256; a++) begin
         if (bank_writes[r][a] != 0 && bad++ < 4)
@@ -1224,15 +1210,7 @@ module tb_sparse_dec #(
     for (int r = 0; r < SK_NARR; r++) begin
       for (int i = 0; i < 64; i++) begin
         int want = (r == array && i == block) ? 1 : 0;
-        if (list_writes[r][i] != want) begin
-          if (bad++ < 4)
-            fail($sformatf(
-                 "%s array %0d list entry %0d written %0d times", name, r, i, list_writes[r][i]));
-        end else if (want == 1 && list[r][i] !== exp_entry[r][i]) begin
-          if (bad++ < 4)
-            fail($sformatf("%s array %0d list entry %0d is %h, expected %h", name, r, i,
-                           list[r][i], exp_entry[r][i]));
-        end
+        check_entry(name, r, i, want, bad);
       end
       for (int a = 0; a < 256; a++) begin
         int want = (r == array && a / 4 == block) ? 1 : 0;
