@@ -99,6 +99,7 @@ module sk_dma (
     dma_stop,
     unit_clear,
     dma_idle,
+    bus_wait,
     bus_err_valid,
     bus_err_resp,
     bus_err_addr,
@@ -225,6 +226,7 @@ module sk_dma (
   input wire dma_stop;
   input wire unit_clear;
   output wire dma_idle;
+  output wire bus_wait;
   output wire bus_err_valid;
   output wire [1:0] bus_err_resp;
   output wire [SK_ADDR_W-1:0] bus_err_addr;
@@ -608,11 +610,14 @@ module sk_dma (
   // Idle
   // =========================================================================
   reg idle_reg;
+  reg bus_wait_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      idle_reg <= 1'b0;
+      idle_reg     <= 1'b0;
+      bus_wait_reg <= 1'b0;
     end else begin
+      bus_wait_reg <= active;
       idle_reg <= rd_idle && act_idle && wt_idle && !sd_req_valid && wr_idle && bus_idle &&
           rd_out_reg == 5'd0 &&
           wr_out_reg == 4'd0 && !err_valid_reg && !held_valid_reg;
@@ -640,6 +645,7 @@ module sk_dma (
   assign bus_busy      = timed_out_reg;
   assign bus_timeout   = timeout_reg;
   assign dma_idle      = idle_reg;
+  assign bus_wait      = bus_wait_reg;
   assign bus_err_valid = err_valid_reg;
   assign bus_err_resp  = err_resp_reg;
   assign bus_err_addr  = err_addr_reg;

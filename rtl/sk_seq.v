@@ -75,6 +75,7 @@ module sk_seq #(
     wo_retired,
     dma_stop,
     dma_idle,
+    bus_wait,
     bus_err_valid,
     bus_err_resp,
     bus_err_addr,
@@ -287,6 +288,7 @@ module sk_seq #(
   input wire wo_retired;
   output wire dma_stop;
   input wire dma_idle;
+  input wire bus_wait;
   input wire bus_err_valid;
   input wire [1:0] bus_err_resp;
   input wire [SK_ADDR_W-1:0] bus_err_addr;
@@ -592,7 +594,7 @@ module sk_seq #(
       if (job_accept | (state_next != state_reg) | (commit_ptr != commit_seen_reg) |
           (retire_ptr != retire_seen_reg) | (state_reg == ST_IDLE) | (state_reg == ST_FLUSH)) begin
         stall_reg <= {STALL_W{1'b0}};
-      end else if (~stalled) begin
+      end else if (~stalled & ~bus_wait) begin
         stall_reg <= stall_reg + 1'b1;
       end
     end

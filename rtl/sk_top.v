@@ -206,6 +206,7 @@ module sk_top #(
   wire                              dma_stop;
   wire                              unit_clear;
   wire                              dma_idle;
+  wire                              bus_wait;
   wire                              bus_err_valid;
   wire [                       1:0] bus_err_resp;
   wire [             SK_ADDR_W-1:0] bus_err_addr;
@@ -533,6 +534,7 @@ module sk_top #(
       .wo_retired        (wo_retired),
       .dma_stop          (dma_stop),
       .dma_idle          (dma_idle),
+      .bus_wait          (bus_wait),
       .bus_err_valid     (bus_err_valid),
       .bus_err_resp      (bus_err_resp),
       .bus_err_addr      (bus_err_addr),
@@ -718,6 +720,7 @@ module sk_top #(
       .dma_stop      (dma_stop),
       .unit_clear    (unit_clear),
       .dma_idle      (dma_idle),
+      .bus_wait      (bus_wait),
       .bus_err_valid (bus_err_valid),
       .bus_err_resp  (bus_err_resp),
       .bus_err_addr  (bus_err_addr),

@@ -194,6 +194,7 @@ module sk_seq_formal (
       .wo_retired        (wo_retired),
       .dma_stop          (dma_stop),
       .dma_idle          (dma_idle),
+      .bus_wait          (1'b0),
       .bus_err_valid     (bus_err_valid),
       .bus_err_resp      (bus_err_resp),
       .bus_err_addr      (bus_err_addr),

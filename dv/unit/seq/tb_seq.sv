@@ -231,6 +231,7 @@ module tb_seq #(
       .wo_retired        (wo_retired),
       .dma_stop          (dma_stop),
       .dma_idle          (dma_idle),
+      .bus_wait          (1'b0),
       .bus_err_valid     (bus_err_valid),
       .bus_err_resp      (bus_err_resp),
       .bus_err_addr      (bus_err_addr),
