@@ -107,11 +107,13 @@ cycles while an internal buffer is full. Write data never waits for a response.
 -------------------------
 
 The register space is 4 KB. Addresses that hold no register read as zero and
-ignore writes. Every response is OKAY. A write takes effect when both its
-address and data have been accepted. The subordinate accepts one write and one
-read at a time. When a read and a write arrive in the same cycle, the write is
-performed first, so a read accepted in the cycle a write completes, or later,
-sees the written value, and a read accepted earlier sees the old value.
+ignore writes. Every response is OKAY. The subordinate accepts one write and
+one read at a time. A write acts in the cycle after both its address and data
+have been accepted, so the register holds the new value from the second cycle
+after that acceptance, and ``irq`` follows a write to IRQ_ENABLE or a W1C
+clear from the third cycle. A read returns the registers as they stand in the
+cycle after its acceptance, or two cycles after when a write acts in that
+cycle.
 
 2.4 Reset
 ---------
@@ -139,19 +141,18 @@ The first AXI4-Lite access after reset is accepted in the third cycle after
 ----------------
 
 Every register is 32 bits wide. Reserved bits read as zero. RING_SIZE,
-RING_TAIL and TIMEOUT are full 32-bit fields, and RING_HEAD counts modulo
-RING_SIZE. The access types
+RING_TAIL and TIMEOUT are full 32-bit fields. The access types
 are RO (read only), RW (read and write), W1C (write 1 to clear), WO (write
 only, reads as zero) and RC (read only, a write of any value clears it).
 
-======  ===============  ======  ============  ==========================================
+======  ===============  ======  ============  ============================================================
 Offset  Name             Access  Reset         Description
-======  ===============  ======  ============  ==========================================
+======  ===============  ======  ============  ============================================================
 0x000   ID               RO      0x534B0100    Block identifier and version
 0x004   BUILD            RO      see 3.2       Weight formats and RAM capacities
 0x008   CTRL             RW/WO   0x00000000    Run, abort and restart
 0x00C   STATUS           RO      0x00000000    Busy, halted, bus busy, last result
-0x010   RING_BASE_LO     RW      0x00000000    Ring base address, bits 31:6
+0x010   RING_BASE_LO     RW      0x00000000    Ring base address bits 31:6 in place, bits 5:0 read as zero
 0x014   RING_BASE_HI     RW      0x00000000    Ring base address, bits 39:32
 0x018   RING_SIZE        RW      0x00000000    Ring size in descriptors
 0x01C   RING_HEAD        RO      0x00000000    Index of the next descriptor to run
@@ -170,7 +171,7 @@ Offset  Name             Access  Reset         Description
 0x054   ERRLOG_DATA0     RO      0x00000000    Oldest error log entry, word 0
 0x058   ERRLOG_DATA1     RO      0x00000000    Oldest error log entry, word 1
 0x05C   ERRLOG_POP       WO      0x00000000    Write any value to drop the oldest entry
-======  ===============  ======  ============  ==========================================
+======  ===============  ======  ============  ============================================================
 
 3.2 Fields
 ----------
@@ -190,7 +191,9 @@ BUILD          31:24    Number of arrays (16)
 CTRL           0        RUN (RW). While set and not halted the block takes jobs
 CTRL           1        ABORT (WO). Writing 1 stops the job in progress
 CTRL           2        RESTART (WO). Writing 1 clears HALTED
-STATUS         0        BUSY. A job is in progress (from descriptor fetch to status)
+STATUS         0        BUSY. Set from the cycle after the start conditions of
+                        section 4.1 hold, before the descriptor read is offered,
+                        until the job's status is set
 STATUS         1        HALTED. The last job failed; no job is taken until RESTART
 STATUS         2        BUS_BUSY. Transactions of a timed-out job are still unanswered
 STATUS         15:8     LAST_RESULT. Status code of the last job (section 6)
@@ -208,26 +211,29 @@ ERRLOG_STATUS  8        OVERFLOW (W1C). An entry was dropped because the log was
 3.3 Writes that meet hardware events
 ------------------------------------
 
-A hardware set of a status bit wins over a W1C clear or a RESTART written in
-the same cycle. A write that clears CORR_COUNT still counts the corrections of
+The cycle of a write in this section is the cycle in which it acts (section
+2.3). A hardware set of a status bit wins over a W1C clear or a RESTART written
+in the same cycle. A write that clears CORR_COUNT still counts the corrections of
 that cycle. ERRLOG_POP frees room for an entry pushed in the same cycle into a
 full log. A write to CTRL acts only when byte 0 is strobed, and the clear of
-OVERFLOW needs byte 1. ERRLOG_POP and the CORR_COUNT clear act on any strobe.
-ABORT written while no job runs, while halted or while a job is already
-stopping does nothing, and a job ends with one status, that of the first cause
-of its stop. RESTART written while not halted does nothing. A write to TIMEOUT
+OVERFLOW needs byte 1. ERRLOG_POP and the CORR_COUNT clear act on a write with
+at least one strobe set. ABORT written while no job runs, while halted or
+while a job is already stopping does nothing. RESTART written while not
+halted does nothing. A write to TIMEOUT
 takes effect in the next cycle, also for the job in progress. CORR_COUNT counts
-one per read of a word whose single error was corrected. HEAD advances modulo
-the value of RING_SIZE at the end of the job. ABORT written after the descriptor fetch
-has started and before the job is handed over ends that job as ABORTED when
-the descriptor arrives, without its checks, unless the fetch failed, which
+one per read of a word whose single error was corrected. ABORT written after the descriptor fetch
+has started and before the job is handed over ends that job as ABORTED before
+any data moves, whatever its checks give, unless the fetch failed, which
 gives DESC_BUS_ERROR. An AXI4-Lite response follows 2 cycles after the last
-accepted channel.
+accepted channel, and 3 cycles after it for a read accepted in the same cycle
+as the last channel of a write, because the write is performed first.
 
-``JOB_CYCLES`` counts the cycles from the acceptance of a descriptor fetch to
-the cycle in which the job's status is set. ``BUSY_CYCLES`` counts the cycles
-of the same job in which the arrays take a valid (tile, weight block) pair. Both
-saturate and are cleared when the next job's descriptor fetch is accepted.
+``JOB_CYCLES`` counts the cycles from the first cycle in which the job's
+descriptor read is offered (``m_axi_arvalid``) to the first cycle in which the
+job's status can be read, both included. ``BUSY_CYCLES`` counts the cycles of
+the same job in which the arrays take a valid (tile, weight block) pair. Both
+saturate, and both are cleared in the cycle before the next job's descriptor
+read is offered.
 JOB_COUNT wraps and CORR_COUNT saturates. SUSPECT keeps its value until reset. The multiplier
 utilization of a job is BUSY_CYCLES over JOB_CYCLES, and section 7.5 gives the
 busy cycle count of a dense 3x3 layer.
@@ -259,10 +265,11 @@ The tile is the index of a 2x2 output tile for a 3x3 layer and of a 4x4
 output tile for a 1x1 layer, whose tile (ty, tx) holds the outputs (4 ty + dy,
 4 tx + dx) for dy and dx from 0 to 3.
 
-DATA0 and DATA1 read zero while the log is empty, and ERRLOG_POP on an empty
-log does nothing. A push and a pop in the same cycle are both performed. A push
-does not change DATA0 and DATA1 while the log holds an entry. Failed descriptor
-checks, descriptor bus errors and aborts are not logged.
+DATA0 and DATA1 read zero while the log is empty. A pop of an empty log does
+nothing, also when an entry is pushed in the same cycle. Otherwise a push and
+a pop in the same cycle are both performed. A push does not change DATA0 and
+DATA1 while the log holds an entry. Failed descriptor checks, descriptor bus
+errors and aborts are not logged.
 
 Each read of a bad word is checked and logged, so one bad word read several
 times (a parameter word is read once per tile) gives several entries. Double
@@ -288,8 +295,9 @@ the log.
 
 The ring holds RING_SIZE descriptors of 64 bytes at RING_BASE (64-byte
 aligned). Software writes descriptors at index TAIL and then advances TAIL
-modulo RING_SIZE. The block runs the descriptor at HEAD and advances HEAD
-modulo RING_SIZE when the job ends, whatever its result. The ring is empty
+modulo RING_SIZE. The block runs the descriptor at HEAD. When the job ends,
+whatever its result, HEAD becomes HEAD + 1, or 0 when HEAD + 1 is not below
+the RING_SIZE of that cycle. The ring is empty
 when HEAD equals TAIL. Software must keep one entry free, so the ring is full
 when (TAIL + 1) modulo RING_SIZE equals HEAD.
 
@@ -308,7 +316,7 @@ queue.
 ---------------------
 
 A descriptor is 16 little-endian 32-bit words. Words 12 to 15 are reserved and
-ignored.
+ignored. Bits outside the listed fields are ignored.
 
 ====  ==============  =======  ===================================================
 Word  Name            Bits     Field
