@@ -460,9 +460,10 @@ co from 0 to 7. Weights of channels c >= C or k >= K are ignored.
 A block of position p is computed by array p when its GUEST bit is clear and
 by array (p + 1) mod 16 when it is set. The marks change only the time of a
 pass, never its result. Each array computes its blocks for the 4 tiles of a
-sub-block in 4 cycles per block, and the arrays meet at the end of every chunk
-(Unit Specification, section 2.1), so the array with the most blocks in a chunk
-sets the time of that chunk. Software balances the marks of each chunk by the
+sub-block in 4 cycles per block, and the arrays meet at the end of every chunk,
+so the array with the most blocks in a chunk sets the time of that chunk. In
+the sparse build chunk j of a pass holds cbs 8 j to min(CB, 8 j + 8) - 1 (Unit
+Specification, section 3.5). Software balances the marks of each chunk by the
 ring prefix sum. With n_r the blocks of position r in the chunk, S their sum and
 t_r = floor((r + 1) x S / 16) - floor(r x S / 16), array r + 1 takes
 x_(r+1) = x_r + n_r - t_r blocks of position r, where x_16 = x_0 and x_0 is the
@@ -485,7 +486,10 @@ with C above 512 fits only when it is sparse enough.
 
 The decoder checks the streams of a k-group as it loads them, before any pass
 of that k-group runs. A stream that breaks one of the rules below stops the job
-as in section 6.4. The status is 0x07, BAD_WEIGHTS (section 6.2). No output
+as in section 6.4. A format error acts as a stop cause when the decoder ends
+its load, which is after the beats of the table read that shows it have
+arrived, or without that read when the table itself would end past the top
+of the address space. The status is 0x07, BAD_WEIGHTS (section 6.2). No output
 of the failing k-group or of a later one is written, and outputs of earlier
 k-groups are either written correctly or not at all. The error is not logged
 and ERR_ADDR does not change.
@@ -612,6 +616,18 @@ inside the block has already taken are finished as well. In the sparse build
 these include the chunk commands that the arrays hold, at most two of up to
 256 array cycles each, and their array work adds to the bound.
 
+A stop cause acts inside the block 3 cycles after it shows at the ports for
+a write error response or the acceptance of the ABORT write, and 4 cycles
+after for a read error response. New reads can be issued until then. The 4
+cycles of a read error grow by any cycles in which its beat waits in the
+block's two-beat read buffer behind a beat whose unit is not ready. Of two
+causes, the one that acts first gives the status, and of causes that act in
+the same cycle a bus error goes before FAULT, BAD_WEIGHTS and ABORTED. Read
+data taken after the stop has acted is dropped before its response is
+checked, so an error on it is not logged. A bus error that would act after
+the stop has acted (a write error, or a read error on data taken before
+then) is logged and changes neither the status nor ERR_ADDR.
+
 A job whose sequencer neither commits nor retires a pass and stays in one
 state for 131,072 cycles is stopped as for a FAULT, with SUSPECT 26 and no
 error log entry. The longest pass of a legal layer (C = 2,048 with its
@@ -633,6 +649,11 @@ address or data VALID offered and not yet accepted, has been answered or the
 block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in
 which a transaction is outstanding or a VALID is offered and no handshake, read
 beat or write response occurs on the AXI4 manager.
+
+The job times out in the TIMEOUT-th such cycle in a row, and its status is
+visible 3 cycles later, or 2 cycles later during the descriptor fetch.
+BUS_BUSY is set in the cycle after the TIMEOUT-th. A timeout during a stop
+ends the job with TIMEOUT.
 
 6.5 Retry
 ---------
@@ -745,9 +766,10 @@ computes one pixel of a tile, so a 56 x 56 x 64 to 64 layer has 196 tiles and
 
 In the sparse build the arrays take their blocks at their own pace, and a
 cycle counts as busy when at least one array takes a valid (tile, weight
-block) pair. A pass of T tiles counts T cycles per block of its array with
-the most blocks, so the 56 x 56 x 64 to 64 layer with every array at 25 or
-26 blocks per pass counts 196 x 26 x 4 = 20,384 busy cycles.
+block) pair. A pass of T tiles counts, in each chunk, T cycles per block of
+the array with the most blocks in that chunk, so the 56 x 56 x 64 to 64 layer
+with every array at 25 or 26 blocks per pass counts 196 x 26 x 4 = 20,384
+busy cycles.
 
 8 Limits of this version
 ========================
