@@ -77,8 +77,9 @@ position of a tile in its sub-block is its slot (0 to 7).
 
 A pass is one sub-block times one k-group, summed over all cbs. It is the unit
 of commit and retry. A chunk is up to 8 consecutive cbs of a pass. Its V
-values fill one V half. A pass has n = ceil(CB / 8) chunks, whose sizes differ
-by at most one cb. With q = floor(CB / n) and r = CB - n q, the first r chunks
+values fill one V half. A pass has n = ceil(CB / 8) chunks. In the dense build
+their sizes differ by at most one cb (section 3.5 gives the sparse build's).
+With q = floor(CB / n) and r = CB - n q, the first r chunks
 hold q + 1 cbs and the others q (CB = 33 gives 7, 7, 7, 6 and 6). Chunks of
 equal size let the V fill of each chunk run under the array work of the one
 before it (section 4.9).
@@ -1489,17 +1490,15 @@ Weight store               512 x 648     2          2 rows of 2 fakeram7_256x256
 Parameters                 8 x 624       2          2 fakeram7_64x256, 4 fakeram7_64x28      12
 Accumulator (1R1W)         64 x 365      32         6 fakeregfile_64x64                      192
 Staging                    256 x 288     2          fakeram7_256x256, fakeram7_256x32        4
-V home or guest (sparse)   32 x 104      64         none (3,328 bits of flip-flops)          0
+V buffer (sparse)          32 x 208      32         5 fakeram7_64x25, 3 fakeram7_64x28       256
 Weight bank (sparse)       256 x 208     16         7 fakeram7_256x32                        112
 Block list (sparse)        64 x 18       16         none (1,152 bits of flip-flops)          0
 =========================  ============  =========  =======================================  ======
 
-The dense scratchpad holds 744 macros and the sparse one 728, of which 24 are
-the dense weight store that the sparse build keeps with its enables low
-(``make macros``). A sparse V RAM of 32 words that holds the home and guest
-codewords side by side (32 x 208) maps to 5 fakeram7_64x25 and 3
-fakeram7_64x28, which would put 256 macros in place of the 64 flip-flop
-halves.
+The dense scratchpad holds 744 macros and the sparse one 984 (``make
+macros``). Of the sparse ones, 24 are the dense weight store, which the sparse
+build keeps with its enables low and synthesis removes, so the synthesized
+sparse scratchpad holds 960 (``make synth-sparse-sk_spad``).
 
 5.2 Synthesis and layout
 ------------------------
@@ -1522,9 +1521,9 @@ Corners                  WC (slow, setup and hold) and BC (fast, setup
 =======================  ==============================================
 
 ``make synth`` times each synthesized netlist at the slow corner before
-placement (``syn/sta.tcl``). ``make pnr`` takes each unit under 40,000 cells
-through the whole flow, at 40% core utilization and a placement density of
-0.60, and then ``syn/signoff.tcl`` reads the routed design with its extracted
+placement (``syn/sta.tcl``). ``make pnr`` takes sk_regs, sk_seq and the
+sparse decoder through the whole flow, at 40% core utilization and a
+placement density of 0.60, and then ``syn/signoff.tcl`` reads the routed design with its extracted
 parasitics. ``syn/pnr_check.py`` fails the unit on a missing report or
 figure, on an unrouted net, on a router violation, or on negative setup or
 hold slack at either corner.
