@@ -79,12 +79,12 @@ Measured results are filled in by the runs named beside them.
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged | at least 99% | 100.00% (467 corrected, 1,220 detected and recovered, 313 harmless, none stopped or missed) | `make test` (`fault_campaign`) |
 | Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 95.8% of lines, 96.0% of branches; sparse 95.9% and 95.0%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
 | Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
-| Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
+| Fill rate, dense build, 16x16x64 to 64, pad 1, memory latency 40 cycles and never stalling: bytes of the read beats between the descriptor and the first write address (activations, weights and parameters), over the cycles from the first to the last of those beats | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules | at least 99% | 100.00% (83 corrected, 176 detected and recovered, 41 harmless, none stopped or missed) | `make test` (`conv1_campaign`) |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 100.00% (140 corrected, 175 detected and recovered, 184 harmless, 1 detected and stopped, none missed) | `make test` (`sparse_campaign`) |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words | at least 99% | 99.60% (seed chanterelle, 2 missed: a flip of the decoder's table stream pointer, `u_sparse_dec.stream_reg` bit 33, during a load, and one of a bank write data register, `u_sparse_dec.u_blk.wb_data_reg` bit 223, each leaving a job OK with wrong output bytes; known issue sparse_decoder_write_flip) | `make test` (`sparse_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
 The sparse figure was 0.501 before the pass gap was removed and the decoder
@@ -119,9 +119,9 @@ known-issues list gives the cause of each figure below 85%.
 
 The constraints hold no timing exception. The sk_regs, sk_seq and sk_dma rows were measured before the stop-to-idle changes of this version, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The two sparse rows were measured on the RTL of the previous landing, before the chunk command tag and the block refetch on a bank double error. The sparse cluster has not been synthesized, so the timing of the whole present design is not established.
 
-The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 728 in the sparse scratchpad before its V RAMs were merged. The synthesized sparse scratchpad holds 960 macros with the merged V RAM (32 words of 208 bits per half), as `make synth-sparse-sk_spad` counts them.
+The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 984 in the sparse scratchpad, of which synthesis removes the 24 of the unused dense weight store. The synthesized sparse scratchpad holds 960 macros with the merged V RAM (32 words of 208 bits per half), as `make synth-sparse-sk_spad` counts them.
 
-`make pnr` takes each unit under 40,000 cells (sk_regs, sk_seq and the sparse decoder) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
+`make pnr` takes sk_regs and sk_seq, both under 40,000 cells, and the sparse decoder (54,958 cells) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
 
 `make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. It passed on the RTL of the dense and the sparse top, whose netlists are too large for Icarus, and on the synthesized ASAP7 netlist of sk_regs. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
 
@@ -138,9 +138,10 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test coverage formal mutants-ci
 
-A clean-clone run of `.ci/run` on an 8-core machine took 27 min 0 s and 154
-minutes of processor time, within the requirements' half an hour; it has not
-been timed on two cores. `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
+A clean-clone run of `.ci/run` of commit 6557a86 on an 8-core machine took
+27 min 0 s and 154 minutes of processor time. The CI run of the last landing
+took 33 min 41 s on the same machine, above the half hour that CI aims at.
+Neither has been timed on two cores. `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
 `make formal` also needs SymbiYosys with yices, bitwuzla and yosys-abc.
@@ -158,15 +159,13 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 159 s of wall time on a shared machine with a load average near 23 |
 | `formal-extra` | The bounded order, fields and retry runs, and the stop-time and unbounded walk tasks, which are not decided (outside CI) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit (outside CI) |
-| `pnr` | Stock OpenROAD layout of the units under 40,000 cells and the sign-off check (outside CI) |
+| `pnr` | Stock OpenROAD layout of sk_regs, sk_seq and the sparse decoder, and the sign-off check (outside CI) |
 | `xprop`, `netlist-sim`, `macros` | Reset from X in Icarus, a top-level test on a word-level netlist, and the macro count of the RAM wrappers (outside CI) |
 
 The top-level testbench simulates about 10,000 clock cycles per second on one
 core, so `make test` runs its top-level tests side by side. Each top-level
 testbench takes 15 to 30 minutes to compile, most of it one compile unit of
-the arrays. A clean-clone run of `.ci/run` on this version has not been
-timed, so its length is not stated here. It is above the half hour that CI
-aims at.
+the arrays.
 
 ## Documents
 
