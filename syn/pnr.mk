@@ -7,7 +7,7 @@ PNR_CORES ?= 3
 PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
              NUM_CORES=$(PNR_CORES)
 
-# Units under 40,000 cells go through layout whole
+# Units laid out whole, one at a time
 PNR_UNITS        ?= sk_regs sk_seq
 PNR_SPARSE_UNITS ?= sk_sparse_dec
 
