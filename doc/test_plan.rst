@@ -163,13 +163,16 @@ dv/unit/cluster_sparse                 Sparse build: random lists per array (kb,
                                        while another runs start in the cycle after
                                        its last bank read (DR-17); the read-ahead
                                        dropped by a k-group load with the same
-                                       lengths, a list repair, a stop while idle
-                                       and in a pass, and reset (DR-18); reset in
-                                       mid-traffic with sw_ready low and a command
-                                       in the first cycle after it; a lane failure
-                                       in the last block of the slowest array with
-                                       the next pass waiting, then both passes
-                                       rerun exactly
+                                       lengths, a list repair, a stop while idle,
+                                       a stop in a pass held high until that pass
+                                       and the one waiting behind it are answered
+                                       and the issue has been quiet for 64 cycles
+                                       (as the sequencer holds it), and reset
+                                       (DR-18); reset in mid-traffic with sw_ready
+                                       low and a command in the first cycle after
+                                       it; a lane failure in the last block of the
+                                       slowest array with the next pass waiting,
+                                       then both passes rerun exactly
 dv/unit/out                            3x3 and 1x1 drains against the interface
                                        specification's post-processing written again
                                        in the testbench: every staging word written

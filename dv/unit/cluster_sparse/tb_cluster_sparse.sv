@@ -792,6 +792,25 @@ module tb_cluster_sparse;
     cl_stop <= 1'b0;
   endtask
 
+  // A stop in traffic holds cl_stop, as the sequencer holds its DMA stop,
+  // until every command taken has been answered and the issue has been
+  // quiet for the sequencer's 64 cycles. After a shorter stop the waiting
+  // command's walk may read the unchanged lists ahead again.
+  localparam int STOP_QUIET = 64;
+
+  int stop_cycle = -1;
+  bit stop_ended = 1'b0;
+
+  task automatic hold_stop(int commands);
+    @(posedge clk);
+    cl_stop <= 1'b1;
+    stop_cycle = cycle;
+    while (cmd_count < commands || done_count < cmd_count) @(posedge clk);
+    wait_cycles(STOP_QUIET);
+    cl_stop <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // ===========================================================================
   // Stream driver
   // ===========================================================================
@@ -953,6 +972,7 @@ module tb_cluster_sparse;
     stream_pass_t passes[$];
     logic [SK_NARR-1:0] mask;
     int array;
+    int n;
 
     // k-group change, same lengths, other first blocks
     load_kgroup(50, 8, 4);
@@ -979,20 +999,32 @@ module tb_cluster_sparse;
     passes = '{plain_pass(), plain_pass()};
     run_stream(passes, "after a stop", 1'b0);
 
-    // stop while a pass reads its blocks; that pass completes
+    // stop while a pass reads its blocks and the next pass waits
+    n = cmd_count;
+    stop_cycle = -1;
+    stop_ended = 1'b0;
     fork
       begin
-        int n = cmd_count;
-        while (!cmd_first.exists(n)) @(posedge clk);
+        int held = n;
+        while (!cmd_first.exists(held)) @(posedge clk);
         wait_cycles(3);
-        pulse_stop();
+        hold_stop(held + 2);
+        stop_ended = 1'b1;
       end
     join_none
     passes = '{plain_pass(), plain_pass()};
     run_stream(passes, "stop in a pass", 1'b0);
+    while (!stop_ended) @(posedge clk);
+    result(cmd_take.exists(n + 1) && cmd_take[n+1] < stop_cycle, $sformatf(
+           "stop in a pass: both commands held by the cluster when the stop came (%0d)",
+           stop_cycle));
     for (int a = 0; a < SK_NARR; a++) shift_list(a);
+    n = cmd_count;
     passes = '{plain_pass(), plain_pass()};
     run_stream(passes, "after a stop in a pass", 1'b0);
+    result(cmd_first.exists(n) && cmd_first[n] == cmd_take[n] + 6, $sformatf(
+           "after a stop in a pass: first pass read from entry 0 (taken %0d, first read %0d)",
+           cmd_take[n], cmd_first[n]));
   endtask
 
   // ===========================================================================
