@@ -232,8 +232,7 @@ The findings are listed below.
        the last bank read; a lane failure in the last block of the slowest
        array with the next pass waiting is reported for its own pass, and
        both passes rerun exactly. ``sparse_target`` prints the job's cycles
-       by part. Neither has run on this design yet (known issues
-       sparse_pass_gap and sparse_cluster_reset).
+       by part. Both run in ``make test`` and pass.
    * - DR-18
      - 56x56x64 to 128 (two k-groups). A head read ahead in k-group 0's last
        pass is used by k-group 1's first pass after the lists are rewritten,
@@ -248,7 +247,7 @@ The findings are listed below.
        other first blocks and slots, repair of one list, stop while idle and
        in a pass, reset in mid-traffic, each followed by exact passes. List
        pieces per chunk are not built in the sparse build, so no test covers
-       them. The cases have not run yet (known issue sparse_cluster_reset).
+       them. The cases run in ``make test`` (seeds oak and rowan) and pass.
    * - DR-19
      - The next k-group's load overlaps the last pass's drain. A drain-port
        double error reruns that pass after the banks partly hold the next
