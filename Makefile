@@ -170,8 +170,10 @@ endif
 
 coverage:
 	status=0; \
-	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_DIR)/dense $(TOP_TESTS) || status=1; \
-	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_DIR)/sparse $(TOP_TESTS_SPARSE) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build dense --dir $(COV_DIR)/dense --log-dir $(BUILD)/logs \
+	  $(TOP_TESTS) || status=1; \
+	$(PYTHON) dv/coverage/report.py --build sparse --dir $(COV_DIR)/sparse --log-dir $(BUILD)/logs_sparse \
+	  $(TOP_TESTS_SPARSE) || status=1; \
 	exit $$status
 
 clean:

@@ -18,6 +18,16 @@ channel. The write-once checker sees every write beat of every job. A cycle
 watchdog fails a run that hangs. Seeds are fixed and named in
 ``dv/run_tests.py`` and ``dv/unit/Makefile``.
 
+A failing run fails CI unless ``dv/known_issues.txt`` lists it with what may
+fail: a unit testbench run with the case that its failure lines name ahead of
+their first colon, a top-level run with a regular expression that must match
+the whole text of each of its failure lines. Such a run passes the tally only
+when every failure that its testbench counts is printed and matches, and the
+run ends as its testbench ends a failed run. A crash, a time-out, the
+watchdog, a simulator error or a failure of any other case or check still
+fails it. An entry for a feature not yet built, a missed figure or a weakness
+excuses no run.
+
 2 Tests
 =======
 
@@ -1613,9 +1623,10 @@ c_walk_addr_fail     The walker's weight or V address check fails
 -----------
 
 The figures below come from the CI runs of ``make test`` on a clean clone,
-read by ``make coverage``. Runs that fail as listed known issues and stop
-before they write a coverage file are named and left out: sparse_conv1_limits
-and sparse_recovery_cost in the sparse build.
+read by ``make coverage``. A run that fails only as its known issue lists
+(section 1) stops before it writes a coverage file, so ``make coverage``
+judges its log in the same way and names it and leaves it out:
+sparse_conv1_limits and sparse_recovery_cost in the sparse build.
 
 ========  ====  ==============  ==============  ===================
 Build     Runs  Lines           Branches        Cover points hit

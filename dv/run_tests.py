@@ -5,12 +5,15 @@
 """Run the top-level testbench once per (test, seed) and tally the results.
 
 A run passes when the simulator exits 0, prints the testbench's PASS line and
-prints no simulator error, so a failed bound assertion fails its run.
-Runs named in dv/known_issues.txt are reported but do not fail the tally.
+prints no simulator error, so a failed bound assertion fails its run. A
+failing run that dv/known_issues.txt lists with its failure text does not
+fail the tally when every failure it counts matches that text (known_failure).
+With --unit the script judges one failing unit testbench log the same way.
 """
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -111,22 +114,115 @@ def seeds_of(test, kind="ci"):
             if kind == "all" or (name in long_names) == (kind == "long")]
 
 
+# ---------------------------------------------------------------------------
+# Known issues
+# ---------------------------------------------------------------------------
+# A line is "name | reason", or "run | case CASE | reason" for a unit
+# testbench run, or "run | fails /REGEX/ | reason" for a top-level run or
+# test. Only the last two excuse a failing run.
+ENTRY = re.compile(r"(\S+) \| (?:case (.+?)|fails /(.+?)/) \| (.+)")
+
+# Failures that no entry excuses
+NEVER_KNOWN = re.compile(r"watchdog\b|further failures not printed|the run checked nothing|"
+                         r"\d+ protocol assertions failed")
+
+
 def known_issues():
+    """name -> (kind, what, reason); kind is None, "case" or "fails"."""
     names = {}
     path = ROOT / "dv" / "known_issues.txt"
     for line in path.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        name, _, reason = line.partition("|")
-        names[name.strip()] = reason.strip()
+        match = ENTRY.fullmatch(line)
+        if match:
+            name, case, text, reason = match.groups()
+            names[name] = ("case", case, reason) if case else ("fails", re.compile(text), reason)
+        else:
+            name, _, reason = line.partition("|")
+            names[name.strip()] = (None, None, reason.strip())
     return names
+
+
+def entry_of(known, run, test=None):
+    """The entry that may excuse a run: its own, else its test's."""
+    return known.get(run) or (known.get(test) if test else None)
+
+
+def own_end(lines, tally, fatal):
+    """(ended by its own $fatal, other simulator error lines). The testbench's
+    $fatal after its tally and the $stop that follows it are its own end."""
+    errors = [(n, text) for n, text in enumerate(lines) if "%Error" in text or "%Fatal" in text]
+    own = [n for n, text in errors if n > tally and fatal.search(text)][:1]
+    own += [n for n, text in errors if own and n > own[0] and text.endswith("Verilog $stop")][:1]
+    return bool(own), [text.strip() for n, text in errors if n not in own]
+
+
+def known_failure(entry, out, code, test, seed_name, seed):
+    """(excused, reason) for a failing top-level run. It must end by the
+    testbench's $fatal after its tally, with every failure that the tally
+    counts printed and matched whole by the entry's text."""
+    if not entry or entry[0] != "fails":
+        return False, "no failure text listed"
+    if "wall-clock time-out" in out or (code is not None and code != 1):
+        return False, f"exit code {code}"
+    lines = out.splitlines()
+    run = f"{test} seed {seed_name} {seed}"
+    tally = [n for n, text in enumerate(lines)
+             if re.fullmatch(rf"FAIL {re.escape(run)}: \d+ passed, \d+ failed", text)]
+    if len(tally) != 1:
+        return False, "no tally line"
+    failed = int(lines[tally[0]].split()[-2])
+    ended, errors = own_end(lines, tally[0], re.compile(rf"%Fatal: .*: {re.escape(run)} failed$"))
+    if errors or not ended:
+        return False, f"simulator error: {errors[0] if errors else 'no $fatal after the tally'}"
+    failures = [m.group(1) for m in map(re.compile(r"\[\d+\] FAIL (.*)").fullmatch, lines) if m]
+    if len(failures) != failed:
+        return False, f"{failed} failures counted, {len(failures)} printed"
+    for text in failures:
+        if NEVER_KNOWN.match(text) or not entry[1].fullmatch(text):
+            return False, f"unlisted failure: {text}"
+    return True, entry[2]
+
+
+def known_unit_failure(entry, out, code):
+    """(excused, reason) for a failing unit testbench run. Every FAIL line
+    must carry the listed case ahead of its first colon, their number must
+    equal the tally's, and a non-zero exit must be the testbench's $fatal."""
+    if not entry or entry[0] != "case":
+        return False, "no case listed"
+    lines = out.splitlines()
+    tally = [n for n, text in enumerate(lines) if re.fullmatch(r"\d+ passed, \d+ failed", text)]
+    if len(tally) != 1:
+        return False, "no tally line"
+    failed = int(lines[tally[0]].split()[2])
+    ended, errors = own_end(lines, tally[0], re.compile(r"%Fatal: "))
+    if errors or code != int(ended):
+        return False, f"exit code {code}, {errors[0] if errors else 'no simulator error'}"
+    failures = [text for text in lines if text.startswith("FAIL")]
+    if failed == 0 or len(failures) != failed:
+        return False, f"{failed} failures counted, {len(failures)} printed"
+    for text in failures:
+        if not text.startswith(f"FAIL {entry[1]}: "):
+            return False, f"unlisted failure: {text}"
+    return True, f"{failed} failures of case {entry[1]}"
+
+
+def judge_unit(name, code, log):
+    """Exit status of make's run_unit for a unit run that did not pass."""
+    excused, reason = known_unit_failure(entry_of(known_issues(), name),
+                                         pathlib.Path(log).read_text(errors="replace"), code)
+    print(f"KNOWN {name}: {reason}" if excused else f"FAIL {name}: {reason}")
+    return 0 if excused else 1
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--bin", required=True)
-    parser.add_argument("--log-dir", required=True)
+    parser.add_argument("--unit", nargs=3, metavar=("NAME", "EXIT", "LOG"),
+                        help="judge one failing unit testbench run against its known issue")
+    parser.add_argument("--bin")
+    parser.add_argument("--log-dir")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--plusarg", action="append", default=[],
@@ -134,8 +230,12 @@ def main():
     parser.add_argument("--seeds", choices=["ci", "long", "all"], default="ci",
                         help="the CI seeds, the seeds of make test-long, or both")
     parser.add_argument("--coverage-dir", help="one coverage file per run (default: the log folder)")
-    parser.add_argument("tests", nargs="+")
+    parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
+    if args.unit:
+        return judge_unit(args.unit[0], int(args.unit[1]), args.unit[2])
+    if not (args.bin and args.log_dir and args.tests):
+        parser.error("--bin, --log-dir and at least one test are needed")
 
     log_dir = pathlib.Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
@@ -172,7 +272,7 @@ def main():
     # Runs go in parallel and report in the order given
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(simulate, *run) for run in runs]
-        for (test, seed_name, _), future in zip(runs, futures):
+        for (test, seed_name, seed), future in zip(runs, futures):
             out, code, elapsed = future.result()
             run = f"{test}.{seed_name}"
             log = log_dir / f"{run}.log"
@@ -188,12 +288,17 @@ def main():
             print(f"{verdict} {run} ({elapsed:.0f} s, log {log})", flush=True)
             if ok:
                 passed += 1
-            elif run in known or test in known:
+                continue
+            entry = entry_of(known, run, test)
+            excused, reason = known_failure(entry, out, code, test, seed_name, seed)
+            if excused:
                 known_failed += 1
-                print(f"  known issue: {known.get(run, known.get(test))}")
-            else:
-                failed += 1
-                print("\n".join(out.splitlines()[-15:]))
+                print(f"  known issue: {reason}")
+                continue
+            failed += 1
+            if entry:
+                print(f"  listed, not excused: {reason}")
+            print("\n".join(out.splitlines()[-15:]))
 
     if known_failed:
         print(f"{known_failed} known issues failed as listed")

@@ -11,7 +11,9 @@ source position, summed over instances. Line points are statement blocks,
 branch points the arms of if and case statements. Exclusions come from
 dv/coverage/exclusions.txt. The run fails when a file is missing, a line of
 the exclusion list cannot be read, or lines or branches are below the limit.
-Cover properties are listed with their counts and never fail the run.
+A run whose log (--log-dir) shows that it failed only as its known issue
+lists, and so wrote no file, is named and left out. Cover properties are
+listed with their counts and never fail the run.
 """
 import argparse
 import importlib.util
@@ -75,6 +77,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=sorted(FILE_LISTS))
     parser.add_argument("--dir", required=True, help="folder of the runs' coverage files")
+    parser.add_argument("--log-dir", required=True, help="folder of the runs' logs")
     parser.add_argument("--seeds", default="ci", choices=["ci", "long", "all"])
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
@@ -82,20 +85,25 @@ def main():
     # Every run's file
     run_tests = load_run_tests()
     folder = pathlib.Path(args.dir)
-    files, missing = [], []
+    known = run_tests.known_issues()
+    files, missing, left_out = [], [], []
     for test in args.tests:
         seeds = run_tests.seeds_of(test, args.seeds)
         if not seeds:
             missing.append(f"{test} (no seed list)")
-        for seed_name, _ in seeds:
-            path = folder / f"{test}.{seed_name}.dat"
-            (files if path.exists() else missing).append(path if path.exists() else path.name)
-    # A run that failed as a listed known issue may have stopped before it
-    # wrote its file; it is left out by name, every other gap fails
-    known = run_tests.known_issues()
-    left_out = [name for name in missing
-                if name.endswith(".dat") and (name[:-4] in known or name.split(".")[0] in known)]
-    missing = [name for name in missing if name not in left_out]
+        for seed_name, seed in seeds:
+            run = f"{test}.{seed_name}"
+            path = folder / f"{run}.dat"
+            log = pathlib.Path(args.log_dir) / f"{run}.log"
+            if path.exists():
+                files.append(path)
+            elif log.exists() and run_tests.known_failure(
+                    run_tests.entry_of(known, run, test), log.read_text(errors="replace"), None,
+                    test, seed_name, seed)[0]:
+                # a run that fails as listed ends by $fatal, before its file is written
+                left_out.append(run)
+            else:
+                missing.append(path.name)
     if missing:
         print(f"coverage {args.build}: FAIL, {len(missing)} coverage files missing:")
         for name in missing:
@@ -161,7 +169,7 @@ def main():
         if rule not in used:
             print(f"  exclusion {rule[0]}:{rule[1]} matches no point ({rule[3]})")
     for name in left_out:
-        print(f"  left out: {name[:-4]} (known issue, no coverage file)")
+        print(f"  left out: {name} (failed as its known issue lists, no coverage file)")
 
     # Cover properties
     names = sorted(users)

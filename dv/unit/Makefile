@@ -6,6 +6,7 @@ ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
 JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
+PYTHON    ?= python3
 # Verilator's own make must not join a parallel make's job server, where it
 # would get one job slot, so it is run without MAKEFLAGS
 VERILATE  := env -u MAKEFLAGS -u MFLAGS $(VERILATOR)
@@ -42,14 +43,13 @@ SEQ_FILES := rtl/sk_seq_cfg.v rtl/sk_seq_zwalk.v rtl/sk_seq_walk.v rtl/sk_seq_fi
              rtl/chk/sk_seq_chk.sv rtl/chk/sk_seq_order_chk.sv +incdir+dv/unit/seq dv/unit/seq/tb_seq.sv
 
 
-# Each run must exit 0 and print its tally with no failure, unless
-# dv/known_issues.txt lists it as unit_<testbench>.<seed>
+# Each run must exit 0 and print its tally with no failure. A failing run
+# passes only where dv/known_issues.txt lists unit_<testbench>.<seed> with a
+# case and every failure of the run is of that case (dv/run_tests.py --unit).
 define run_unit
 	cd $(ROOT) && $(1) $(MUTANT_ARGS) > $(2).log 2>&1; status=$$?; tail -n 3 $(2).log; \
 	  if grep -q "^[0-9]* passed, 0 failed" $(2).log && [ $$status -eq 0 ]; then exit 0; fi; \
-	  name=unit_$$(basename $$(dirname $(2))).$$(basename $(2)); \
-	  if grep -q "^$$name |" dv/known_issues.txt; then echo "KNOWN $$name"; exit 0; fi; \
-	  exit 1
+	  $(PYTHON) dv/run_tests.py --unit unit_$$(basename $$(dirname $(2))).$$(basename $(2)) $$status $(2).log
 endef
 
 secded:
