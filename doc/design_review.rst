@@ -188,8 +188,8 @@ The findings are listed below.
      - The bank is (y mod 4, (x + cb) mod 4). A beat's four words go to four
        banks, and a tile window of one cb still reads each bank once.
      - ``act_fill_rate`` top-level test: the fills of a 16x16x64 layer must
-       carry a read beat in at least 90% of cycles when the memory never
-       stalls.
+       carry a read beat in every cycle, 32 bytes per cycle, when the memory
+       never stalls.
    * - DR-15
      - A transient drops one accumulator update. All nine lanes are lost
        together, so the lane relation holds and the update count is short.

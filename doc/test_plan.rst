@@ -326,8 +326,9 @@ dense_random                           Rings of random dense 3x3 layers (odd and
 dense_target                           56x56x64 to 64, pad 1: exact output, busy
                                        cycles 50,176, utilization against 85%, and
                                        the memory latency used
-act_fill_rate                          Read beats in at least 90% of cycles while the
-                                       activation and weight fills run (DR-14)
+act_fill_rate                          A read beat in every cycle, 32 bytes per cycle,
+                                       from the first beat after the descriptor to the
+                                       last before the first write address (DR-14)
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job

@@ -823,8 +823,9 @@ class sk_tests;
   // -------------------------------------------------------------------------
   // Activation fill rate: a 16x16x64 layer reads its one region and its
   // weights before any write. With a memory that never stalls, the read data
-  // channel must carry a beat in nearly every cycle of that phase, so the
-  // bank writes of the fill keep up with the bus.
+  // channel must carry a beat in every cycle from the first beat after the
+  // descriptor to the last before the first write address, so the bank
+  // writes of the fill keep up with the bus.
   // -------------------------------------------------------------------------
   task act_fill_rate();
     sk_layer          layer = new("fill");
@@ -885,9 +886,9 @@ class sk_tests;
     // weights 1,152, parameters 32
     sk_report::check(beats >= 512 + 1152 + 32 && beats <= 512 + 16 + 1152 + 32, $sformatf(
                      "%0d read beats before the first write", beats));
-    sk_report::check(fraction >= 0.9, $sformatf(
-                     "read data took %0.1f bytes per cycle, below 90%% of the bus", 32.0 * fraction
-                     ));
+    sk_report::check(beats != 0 && beats == last_cycle - first_cycle + 1, $sformatf(
+                     "read data took %0.1f bytes per cycle (%0d beats in %0d cycles), below 32",
+                     32.0 * fraction, beats, last_cycle - first_cycle + 1));
   endtask
 
 endclass
