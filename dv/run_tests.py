@@ -122,6 +122,9 @@ def seeds_of(test, kind="ci"):
 # test. Only the last two excuse a failing run.
 ENTRY = re.compile(r"(\S+) \| (?:case (.+?)|fails /(.+?)/) \| (.+)")
 
+# A unit FAIL line, less any time or cycle stamp
+UNIT_FAIL = re.compile(r"FAIL(?::| cycle \d+:| \d+:)? (.*)")
+
 # Failures that no entry excuses
 NEVER_KNOWN = re.compile(r"watchdog\b|further failures not printed|the run checked nothing|"
                          r"\d+ protocol assertions failed")
@@ -188,8 +191,9 @@ def known_failure(entry, out, code, test, seed_name, seed):
 
 def known_unit_failure(entry, out, code):
     """(excused, reason) for a failing unit testbench run. Every FAIL line
-    must carry the listed case ahead of its first colon, their number must
-    equal the tally's, and a non-zero exit must be the testbench's $fatal."""
+    must carry the listed case ahead of its first colon after any stamp,
+    their number must equal the tally's, and a non-zero exit must be the
+    testbench's $fatal."""
     if not entry or entry[0] != "case":
         return False, "no case listed"
     lines = out.splitlines()
@@ -204,7 +208,8 @@ def known_unit_failure(entry, out, code):
     if failed == 0 or len(failures) != failed:
         return False, f"{failed} failures counted, {len(failures)} printed"
     for text in failures:
-        if not text.startswith(f"FAIL {entry[1]}: "):
+        match = UNIT_FAIL.fullmatch(text)
+        if not match or not match.group(1).startswith(f"{entry[1]}: "):
             return False, f"unlisted failure: {text}"
     return True, f"{failed} failures of case {entry[1]}"
 
@@ -229,7 +234,8 @@ def main():
                         help="NAME=VALUE passed to every run as +NAME=VALUE")
     parser.add_argument("--seeds", choices=["ci", "long", "all"], default="ci",
                         help="the CI seeds, the seeds of make test-long, or both")
-    parser.add_argument("--coverage-dir", help="one coverage file per run (default: the log folder)")
+    parser.add_argument("--coverage-dir",
+                        help="one coverage file per run (default: the log folder)")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     if args.unit:
