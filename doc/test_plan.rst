@@ -20,13 +20,13 @@ watchdog fails a run that hangs. Seeds are fixed and named in
 
 A failing run fails CI unless ``dv/known_issues.txt`` lists it with what may
 fail: a unit testbench run with the case that its failure lines name ahead of
-their first colon, a top-level run with a regular expression that must match
-the whole text of each of its failure lines. Such a run passes the tally only
-when every failure that its testbench counts is printed and matches, and the
-run ends as its testbench ends a failed run. A crash, a time-out, the
-watchdog, a simulator error or a failure of any other case or check still
-fails it. An entry for a feature not yet built, a missed figure or a weakness
-excuses no run.
+their first colon (after any time stamp), a top-level run with a regular
+expression that must match the whole text of each of its failure lines. Such a
+run passes the tally only when every failure that its testbench counts is
+printed and matches, and the run ends as its testbench ends a failed run. A
+crash, a time-out, the watchdog, a simulator error or a failure of any other
+case or check still fails it. An entry for a feature not yet built, a missed
+figure or a weakness excuses no run.
 
 2 Tests
 =======
