@@ -799,12 +799,30 @@ falling clock edge. RAM words are inverted by hierarchical reference with the
 helpers of ``dv/tb/sk_fault.svh``. Nothing in the RTL exists for injection, and
 no site table is generated.
 
-The jobs are small random dense 3x3 layers (H and W from 6 to 24, C and K from
-1 to 24, pad 0 or 1, packed or with stride slack) and two jobs on the target
-shape (56x56x64 to 64, pad 1). Every layer has one k-group and one chunk per
-pass, so each tile belongs to exactly one pass. The channel counts of the small
-layers are kept low because the cycles per flip grow with them. The memory
-answers after 8 to 30 cycles with ready rates of 90 to 100%.
+The jobs are random dense 3x3 layers, pad 0 or 1, packed or with stride
+slack, and two jobs on the target shape (56x56x64 to 64, pad 1). The random
+layers are drawn in four kinds, listed below with their share of the jobs.
+A deeper job spends more cycles on its weight load and first fill than on
+several of its passes, so the deeper kinds keep H and W of at least 8 and
+narrow K where it does not add a k-group. The memory answers after 8 to 30
+cycles with ready rates of 90 to 100%.
+
+================  =====  =======  =========  =========  ======  ========
+Kind              Share  H and W  C          K          Chunks  K-groups
+================  =====  =======  =========  =========  ======  ========
+Shallow           50%    6 to 24  1 to 24    1 to 24    1       1
+Several chunks    20%    8 to 20  65 to 96   1 to 16    2       1
+Several k-groups  20%    8 to 20  1 to 24    65 to 136  1       2 or 3
+Both              10%    8 to 14  65 to 96   57 to 100  2       2 or 3
+================  =====  =======  =========  =========  ======  ========
+
+A pass of more than 8 cbs fills each V half again for every chunk while the
+arrays work through the chunk before (unit specification, section 4.9). A
+layer of more than one k-group loads the weights of each k-group into the
+other weight half within every region, so the passes of one tile in the
+second k-group read reloaded weights. A tile belongs to one pass in every
+k-group, and an output byte to the pass of its tile and of the k-group of its
+channel.
 
 Every pass of a job gets one flip. Its site class is drawn with the shares
 below, and inside a class every register bit is equally likely. A register flip
@@ -814,8 +832,9 @@ fill, accumulate or drain, taken from the command interfaces at sk_top). The
 span is shifted as follows, so that the flip hits its own pass and no
 neighbour:
 
-- A V fill flip falls 10 cycles (the input transform's depth) into the fill
-  or later, within one cycle per window of the pass. It fires at once when the
+- A V fill flip is aimed at one chunk of its pass, drawn at random. It falls
+  10 cycles (the input transform's depth) into the fill of that chunk or
+  later, within one cycle per window of the chunk. It fires at once when the
   next fill is taken first, before that fill's windows enter the transform.
 - A PE flip is delayed by the skew of its PE (row plus column plus one), a
   V skew flip by its row, a deskew flip by 16 cycles and an accumulate stage
@@ -828,7 +847,7 @@ neighbour:
 
 A flip fires only within 2 cycles of its aim. A RAM flip goes into a word that
 the pass reads afterwards: an activation word of one of the pass's tile windows
-at the start of its V fill, a V word after the V fill writes it, a weight row
+at the start of the V fill of its chunk, a V word after that fill writes it, a weight row
 of the k-group during accumulate, an accumulator word after one of its writes,
 and a staging word after the drain writes it. After a detection no flip fires
 until a drain that started after it has ended. Drains run in pass order, so
@@ -866,15 +885,20 @@ Accumulator RAM             5%     Word of the pass's half                    Ac
 Staging RAM                 5%     Word of the pass's half                    Drain
 ==========================  =====  =========================================  ==========
 
-The stages are followed on the command interfaces at sk_top. A V fill names
-its tiles, so a V fill of a pass that was filled before marks a rewind, and
-the accumulate and drain commands after it belong to that pass and the ones
-that follow. Every fault log push is taken at sk_top with its cycle. It is
-credited to a flip only when its source names the flipped site, as listed
-below, first to the flip of the pass that owns the logged tile, then to the
-flip of the pass after or before it, then to the latest such flip. A push
-that names no flipped site is kept on the latest flip as a report naming
-another unit and is not a detection.
+The stages are followed on the command interfaces at sk_top. A V fill
+command names its tiles and its first cb but no k-group, so its pass is taken
+from the sequencer's V fill pointer (``vf_ptr_reg`` of sk_seq_pass, the pass
+count of the job modulo 32). The campaign fails when a V fill does not match
+the tiles and one chunk of that pass in its plan. A first chunk of a pass
+that was filled before marks a rewind, and the accumulate and drain commands
+after it belong to that pass and the ones that follow. Every fault log push is
+taken at sk_top with its cycle. It is credited to a flip only when its source
+names the flipped site, as listed below. The logged tile has one pass in each
+k-group, and those filled before the push are tried latest first, each with
+the flip of its own pass, then of the pass after or before it. Then the push
+goes to the latest flip of a fitting site. A push that names no flipped site
+is kept on the latest flip as a report naming another unit and is not a
+detection.
 
 =========================  ====================================================
 Flipped site               Sources that name it
@@ -893,7 +917,7 @@ Any site                   The sequencer's progress bound (26)
 =========================  ====================================================
 
 Wrong, missing and repeated output
-bytes are charged to the flip of the pass that owns their tile. Every read of
+bytes are charged to the flip of the pass that owns their tile and channel. Every read of
 a flipped RAM word is seen at the RAM and must be followed by one count on the
 scratchpad's correction output within 12 cycles, and CORR_COUNT must equal the
 corrections counted in the job. A hang, a write outside the output tensor and
@@ -989,9 +1013,14 @@ which the cb counter could never match, so the V fill never ended.
 ``flip_no_hang`` keeps both flips as directed cases.
 
 ``conv1_campaign`` runs a 1x1 slice of the campaign with the same classes,
-shares, stages and rules. It counts 300 flips on random 1x1 layers (H and W
-from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
-one k-group and one chunk per pass. The site of a staging flip is one of the
+shares, stages and rules. It counts 300 flips on random 1x1 layers, packed or
+with stride slack, of the four kinds and C and K ranges of the 3x3 draw. H
+and W run from 3 to 40 in the shallow kind, from 3 to 20 in the kinds of
+several chunks or k-groups and from 3 to 11 in the kind with both. A 1x1 layer runs the chunks and k-groups of a 3x3 layer (unit
+specification, section 2.5). A chunk is up to 8 cbs of a pass whose input
+pixels fill one V half, so C above 64 gives two chunks. A k-group is the n_kb
+kbs whose 1x1 weight rows fill one weight half, so K above 64 (with C up to
+64) gives two or three k-groups. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
@@ -1386,27 +1415,32 @@ reads a guest word of cb 0 and tile 0 finds the error.
 
 ``sparse_campaign`` runs the flips of section 2.5 on the sparse build, with
 the same classes of outcome, the same rules of attribution and the same
-printed list of misses, and stops at 500 counted flips. The jobs are small
-random sparse layers (H and W from 6 to 24, C and K from 1 to 24, 20 to 95% of
-blocks stored, one layer in eight a 1x1 layer, one in four with transformed
-int8 filters) and every 25th job a 16x16x64 to 64 layer with 40% of its blocks,
-whose lists hold about 26 blocks per array. Every layer has one k-group and one
-chunk per pass. A sparse pass is an aligned 2x2 square of tiles in the
-region's Z order, so an edge square holds only the tiles that exist, and the
-campaign fails when a V fill names tiles or a tile count outside its plan. The
-accumulate stage of a pass starts when its chunk command is taken (``sw_*``).
-A command whose pass record matches a pass still in flight is that pass's
-rerun.
+printed list of misses, and stops at 500 counted flips. The jobs are random
+sparse layers of the four kinds of section 2.5, with their shares, H and W, C
+and K (20 to 95% of blocks stored, one layer in eight a 1x1 layer, one in four
+with transformed int8 filters), and every 25th job a 16x16x64 to 64 layer with
+40% of its blocks, whose lists hold about 26 blocks per array. The sparse
+build walks the k-groups outermost. The decoder loads the block lists and
+weight banks of the next k-group once every pass of the one before has
+committed, and the regions are filled again for it, so a layer of two or three
+k-groups runs each of its tiles once after every reload. V fills take chunks
+of 8 cbs, so C of 65 to 128 gives two. A sparse pass is an aligned 2x2 square
+of tiles in the region's Z order, so an edge square holds only the tiles that
+exist, and the passes are found from the V fill pointer as in section 2.5. The
+accumulate stage of a pass starts when the command of its first chunk is
+taken (``sw_*``). A command whose pass record matches a pass still in flight
+is that pass's rerun.
 
 ``dv/tb/sk_sparse.vlt`` also makes the registers of sk_sparse_walk and of the
 sparse decoder public. The sparse RAMs are found through VPI by their place in
 the hierarchy, and a V, accumulator or staging flip goes into the word of the
 n-th write of its half after the stage starts, n drawn over the writes that
 the pass makes. A weight bank or list flip goes into a word of the k-group's
-list length (``sd_len``) during accumulate. One job in five carries a single
-decoder flip during its k-group load and no other flip, so that every effect
-of the job belongs to it, and a decoder flip whose aim falls after the load
-ends is not fired. The classes that differ from section 2.5 are listed below.
+list length (``sd_len``) during accumulate, and array sites are aimed with
+the block counts of the pass's own k-group. One job in five carries a single
+decoder flip during the load of one of its k-groups, drawn at random, and no
+other flip, so that every effect of the job belongs to it, and a decoder flip
+whose aim falls after that load ends is not fired. The classes that differ from section 2.5 are listed below.
 
 ==========================  =====  =========================================  ==========
 Class                       Share  Registers or words                         Stage
@@ -1508,7 +1542,8 @@ per class the drawn flips that were not counted and why: not fired (the aim
 passed during a recovery, the stage did not start again, a RAM word waited
 for a write that did not come, or a decoder aim fell after the load),
 unresolved (the pass was rerun or discarded for another flip), never read, and
-spare (fired after the campaign had its flips).
+spare (fired after the campaign had its flips). Each also prints its jobs and
+counted flips on layers of two or more chunks and of two or more k-groups.
 
 3 Planned tests
 ===============

@@ -70,6 +70,9 @@ class sk_flip;
   int unsigned     id;
   string           layer_name;
   int              pass;
+  int unsigned     chunk;
+  int unsigned     layer_chunks;
+  int unsigned     layer_groups;
   sk_flip_class_e  kind;
   sk_stage_e       stage;
   longint unsigned delay;
@@ -153,6 +156,7 @@ class sk_campaign extends sk_tests;
     int unsigned     source;
     int unsigned     kind;
     int unsigned     syndrome;
+    int              last_filled;
   } sk_log_push_t;
 
   typedef struct {
@@ -291,11 +295,21 @@ class sk_campaign extends sk_tests;
   int unsigned     stray_corrections;
   longint unsigned campaign_cycles;
 
+  // layers of the draw
+  int unsigned     chunk_jobs;
+  int unsigned     group_jobs;
+  int unsigned     most_chunks;
+  int unsigned     most_groups;
+
   // state of the job in progress
   sk_layer         job;
   sk_pass_t        job_passes        [      $];
   int              job_pass_of       [     ];
   int unsigned     job_tiles_x;
+  int unsigned     job_tiles;
+  int unsigned     job_group_kbs;
+  int unsigned     job_groups;
+  int unsigned     job_chunks;
   sk_flip          job_flips         [      $];
   sk_flip          pass_flip         [     ];
   bit              watch_on;
@@ -305,6 +319,9 @@ class sk_campaign extends sk_tests;
   longint unsigned acc_start         [     ];
   longint unsigned drain_start       [     ];
   sk_fill_t        fills             [     ];
+  int unsigned     aim_serial        [     ];
+  int unsigned     fill_serial;
+  int unsigned     fill_mismatches;
   int unsigned     acc_half          [     ];
   int unsigned     drain_stg_half    [     ];
   int              last_filled;
@@ -552,13 +569,16 @@ class sk_campaign extends sk_tests;
     longint unsigned nkb = pass.nkb;
     longint unsigned ntiles = pass.ntiles;
     longint unsigned blocks = nkb * ncb;
+    int unsigned     chunk_cb0;
+    int unsigned     chunk_cbs;
     aimed = 1;
+    chunk_span(flip.chunk, chunk_cb0, chunk_cbs);
     case (flip.kind)
       SK_FLIP_RAM_ACT, SK_FLIP_RAM_V, SK_FLIP_RAM_ACC, SK_FLIP_RAM_STG: return 0;
       default: ;
     endcase
     case (flip.stage)
-      SK_STAGE_FILL: return site_skew(flip) + $urandom_range(0, int'(ntiles * ncb - 1));
+      SK_STAGE_FILL: return site_skew(flip) + $urandom_range(0, int'(ntiles * chunk_cbs - 1));
       SK_STAGE_ACC: begin
         if (weight_path(flip)) begin
           if (8 * (blocks - 1) <= WeightLead) begin
@@ -574,16 +594,13 @@ class sk_campaign extends sk_tests;
   endfunction
 
   // One flip per pass. A class that cannot be aimed at a short pass is
-  // drawn again.
+  // drawn again. A V fill flip is aimed at one chunk of its pass.
   virtual function void plan_job();
     job_flips.delete();
     pass_flip = new[job_passes.size()];
     for (int p = 0; p < job_passes.size(); p++) begin
-      sk_flip flip = new();
+      sk_flip flip = new_flip(p);
       bit     aimed = 0;
-      flip.id         = ++flip_serial;
-      flip.layer_name = job.name;
-      flip.pass       = p;
       while (!aimed) begin
         flip.kind  = draw_class();
         flip.stage = stage_of(flip.kind);
@@ -593,6 +610,17 @@ class sk_campaign extends sk_tests;
       pass_flip[p] = flip;
       job_flips.push_back(flip);
     end
+  endfunction
+
+  function sk_flip new_flip(int pass);
+    sk_flip flip = new();
+    flip.id           = ++flip_serial;
+    flip.layer_name   = job.name;
+    flip.pass         = pass;
+    flip.chunk        = $urandom_range(0, job_chunks - 1);
+    flip.layer_chunks = job_chunks;
+    flip.layer_groups = job_groups;
+    return flip;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -696,6 +724,8 @@ class sk_campaign extends sk_tests;
     acc_start      = new[job_passes.size()];
     drain_start    = new[job_passes.size()];
     fills          = new[job_passes.size()];
+    aim_serial     = new[job_passes.size()];
+    fill_serial    = 0;
     acc_half       = new[job_passes.size()];
     drain_stg_half = new[job_passes.size()];
     pushes.delete();
@@ -714,14 +744,15 @@ class sk_campaign extends sk_tests;
 
   // Interface events at the top level, sampled on the falling edge for the
   // rising edge that follows. Passes enter every stage in loop order, and a
-  // retry reruns them from the commit point. The V fill names its tiles, so a
-  // V fill of a pass that was filled before marks the rewind, and the
-  // accumulate and drain starts that follow belong to that pass and the ones
-  // after it.
+  // retry reruns them from chunk 0 of the commit point. A first chunk of a
+  // pass that was filled before marks the rewind, and the accumulate and
+  // drain starts that follow belong to that pass and the ones after it. A
+  // V fill flip starts from the fill of its own chunk.
   virtual function void sample_events();
     if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
       sk_fill_t fill;
       int       pass;
+      int       chunk;
       fill.act_half   = sk_tb_top.u_dut.vf_act_half;
       fill.v_half     = sk_tb_top.u_dut.vf_v_half;
       fill.ntiles     = sk_tb_top.u_dut.vf_ntiles;
@@ -731,19 +762,32 @@ class sk_campaign extends sk_tests;
       fill.region_tx0 = sk_tb_top.u_dut.vf_reg_tx0;
       fill.tile_y     = sk_tb_top.u_dut.vf_tile_y;
       fill.tile_x     = sk_tb_top.u_dut.vf_tile_x;
-      pass            = pass_of(fill.tile_y[11:0], fill.tile_x[11:0]);
+      pass            = fill_pass();
+      chunk           = chunk_of(fill.cb0);
+      if (pass < 0 || chunk < 0 || !fill_fits(pass, chunk, fill)) begin
+        if (fill_mismatches < 8)
+          sk_report::note($sformatf(
+                          "campaign: %s V fill of %0d tiles from tile (y %0d, x %0d), cbs %0d+%0d, pass %0d",
+                          job.name, fill.ntiles, fill.tile_y[11:0], fill.tile_x[11:0], fill.cb0,
+                          fill.ncb, pass));
+        fill_mismatches++;
+      end
       if (pass >= 0) begin
-        if (pass <= last_filled) begin
+        if (fill.cb0 == 0 && pass <= last_filled) begin
           acc_next   = pass;
           drain_next = pass;
           in_acc     = 0;
           foreach (job_flips[i])
           if (job_flips[i].fired && job_flips[i].pass >= pass) job_flips[i].rewound = 1;
         end
-        last_filled      = pass;
-        fills[pass]      = fill;
-        fill_start[pass] = env.sys.cycle;
+        last_filled = pass;
+        if (pass_flip[pass] == null || chunk == int'(pass_flip[pass].chunk)) begin
+          fills[pass]      = fill;
+          fill_start[pass] = env.sys.cycle;
+          aim_serial[pass] = fill_serial;
+        end
       end
+      fill_serial++;
     end
     if (sk_tb_top.u_dut.wt_rd_en) weight_half = sk_tb_top.u_dut.wt_rd_half;
     if (sk_tb_top.u_dut.cl_in_valid) begin
@@ -768,6 +812,7 @@ class sk_campaign extends sk_tests;
       push.source   = sk_tb_top.u_dut.log_src;
       push.kind     = sk_tb_top.u_dut.log_kind;
       push.syndrome = sk_tb_top.u_dut.log_syndrome;
+      push.last_filled = last_filled;
       pushes.push_back(push);
       last_detection = env.sys.cycle;
       quiet          = 1;
@@ -805,8 +850,8 @@ class sk_campaign extends sk_tests;
   // drain started after the detection has ended. Drains run in pass order,
   // so the failed pass has then been drained again and its rerun met no new
   // flip. A flip that misses its aim waits for its stage to start again.
-  // A V fill flip fires early when the next fill is taken, before its
-  // windows enter the transform.
+  // A V fill flip fires early when the next fill (chunk) is taken, before
+  // its windows enter the transform.
   task inject();
     foreach (job_flips[i]) begin
       sk_flip          flip = job_flips[i];
@@ -843,7 +888,7 @@ class sk_campaign extends sk_tests;
       if (flip.word != null || !stage_started(flip, start)) continue;
       if (env.sys.cycle > start + flip.delay + FireSlack || !may_fire(flip)) continue;
       if (env.sys.cycle < start + flip.delay
-          && !(flip.stage == SK_STAGE_FILL && last_filled > flip.pass))
+          && !(flip.stage == SK_STAGE_FILL && fill_serial > aim_serial[flip.pass] + 1))
         continue;
 
       if (flip.is_ram()) begin
@@ -911,10 +956,55 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // Attribution
   // -------------------------------------------------------------------------
-  function int pass_of(int unsigned tile_y, int unsigned tile_x);
-    int unsigned index = tile_y * job_tiles_x + tile_x;
-    if (index >= job_pass_of.size()) return -1;
+  // Pass of a tile in k-group group
+  function int pass_of(int unsigned tile_y, int unsigned tile_x, int unsigned group);
+    int unsigned index = group * job_tiles + tile_y * job_tiles_x + tile_x;
+    if (tile_x >= job_tiles_x || group >= job_groups || index >= job_pass_of.size()) return -1;
     return job_pass_of[index];
+  endfunction
+
+  // The V fill command names no pass, and its tiles are those of one pass
+  // in every k-group. The pass is taken from the sequencer's V fill pointer,
+  // which counts passes from the job start modulo 32, and the command is
+  // then checked against that pass's tiles and chunk.
+  function int fill_pass();
+    int pointer = int'(sk_tb_top.u_dut.u_seq.u_pass.vf_ptr_reg);
+    int next = last_filled + 1;
+    int pass = next - ((next - pointer) & 31);
+    return (pass < 0 || pass >= job_passes.size()) ? -1 : pass;
+  endfunction
+
+  // First cb and cb count of a chunk: ceil(CB / 8) chunks whose sizes
+  // differ by at most one cb, the larger ones first
+  virtual function void chunk_span(int unsigned chunk, output int unsigned cb0,
+                                   output int unsigned ncb);
+    int unsigned size = job.cb_count / job_chunks;
+    int unsigned bigger = job.cb_count - size * job_chunks;
+    cb0 = chunk * size + ((chunk < bigger) ? chunk : bigger);
+    ncb = size + ((chunk < bigger) ? 1 : 0);
+  endfunction
+
+  function int chunk_of(int unsigned cb0);
+    for (int unsigned chunk = 0; chunk < job_chunks; chunk++) begin
+      int unsigned first;
+      int unsigned count;
+      chunk_span(chunk, first, count);
+      if (first == cb0) return int'(chunk);
+    end
+    return -1;
+  endfunction
+
+  function bit fill_fits(int pass, int chunk, sk_fill_t fill);
+    int unsigned cb0;
+    int unsigned ncb;
+    chunk_span(chunk, cb0, ncb);
+    if (fill.ncb != ncb || fill.ntiles != job_passes[pass].ntiles) return 0;
+    for (int unsigned slot = 0; slot < fill.ntiles; slot++) begin
+      if (fill.tile_y[12*slot+:12] != job_passes[pass].ty[slot]
+          || fill.tile_x[12*slot+:12] != job_passes[pass].tx[slot])
+        return 0;
+    end
+    return 1;
   endfunction
 
   // Sources that can name a flipped site: the RAM's own source, the array
@@ -967,16 +1057,27 @@ class sk_campaign extends sk_tests;
   // that names no flipped site is kept on the latest flip as a foreign
   // report and is not a detection.
   function sk_flip charge_detection(sk_log_push_t push, output bit fits);
-    int     pass = pass_of(push.tile_y, push.tile_x);
-    int     tries                                    [3] = '{pass, pass + 1, pass - 1};
+    int     owners                                   [$];
+    int     tries                                    [3];
     sk_flip flip;
     sk_flip found;
 
+    // The logged tile has a pass in every k-group; the latest one filled
+    // before the push comes first
+    for (int group = int'(job_groups) - 1; group >= 0; group--) begin
+      int pass = pass_of(push.tile_y, push.tile_x, group);
+      if (pass >= 0 && pass <= push.last_filled) owners.push_back(pass);
+    end
+    if (owners.size() == 0) owners.push_back(pass_of(push.tile_y, push.tile_x, 0));
+
     fits = 1;
-    foreach (tries[i]) begin
-      flip = fired_flip(tries[i]);
-      if (flip != null && flip.cycle <= push.cycle && site_fits(flip, push.source, push.kind))
-        return flip;
+    foreach (owners[o]) begin
+      tries = '{owners[o], owners[o] + 1, owners[o] - 1};
+      foreach (tries[i]) begin
+        flip = fired_flip(tries[i]);
+        if (flip != null && flip.cycle <= push.cycle && site_fits(flip, push.source, push.kind))
+          return flip;
+      end
     end
     foreach (job_flips[i]) begin
       flip = job_flips[i];
@@ -1019,17 +1120,27 @@ class sk_campaign extends sk_tests;
   function void index_passes();
     int unsigned side = tile_pixels(job);
     int unsigned tiles_y = (job.ho + side - 1) / side;
-    job_tiles_x = (job.wo + side - 1) / side;
+    job_tiles_x   = (job.wo + side - 1) / side;
+    job_tiles     = tiles_y * job_tiles_x;
+    job_group_kbs = group_kbs(job.cb_count);
+    job_groups    = (job.kb_count + job_group_kbs - 1) / job_group_kbs;
+    job_chunks    = (job.cb_count + 7) / 8;
     campaign_passes(job, job_passes);
-    job_pass_of = new[tiles_y * job_tiles_x];
+    job_pass_of = new[job_groups * job_tiles];
     foreach (job_pass_of[i]) job_pass_of[i] = -1;
     foreach (job_passes[p]) begin
+      int unsigned group = job_passes[p].kb0 / job_group_kbs;
       for (int unsigned slot = 0; slot < job_passes[p].ntiles; slot++)
-      job_pass_of[job_passes[p].ty[slot]*job_tiles_x+job_passes[p].tx[slot]] = p;
+      job_pass_of[group*job_tiles+job_passes[p].ty[slot]*job_tiles_x+job_passes[p].tx[slot]] = p;
     end
+    if (job_chunks > 1) chunk_jobs++;
+    if (job_groups > 1) group_jobs++;
+    if (job_chunks > most_chunks) most_chunks = job_chunks;
+    if (job_groups > most_groups) most_groups = job_groups;
   endfunction
 
-  // Four times the array, drain and fill work of every pass, so that a job
+  // Four times the array, drain and fill work of every pass, and of a
+  // weight load per pass where the k-groups take turns, so that a job
   // stalled by a flip is found without waiting for the general job bound
   function longint unsigned campaign_bound();
     longint unsigned work = 0;
@@ -1037,6 +1148,7 @@ class sk_campaign extends sk_tests;
       longint unsigned nkb = job_passes[p].nkb;
       longint unsigned ncb = job.cb_count;
       work += 8 * nkb * ncb + 24 * nkb + 8 * ncb + 40;
+      if (job_groups > 1) work += 18 * nkb * ncb;
     end
     return 10_000 + 4 * work;
   endfunction
@@ -1165,14 +1277,16 @@ class sk_campaign extends sk_tests;
       for (int unsigned x = 0; x < layer.wo; x++) begin
         bit [39:0] pixel = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
                          + 40'(longint'(x) * layer.out_pix_stride);
-        int pass = pass_of(y / tile_pixels(layer), x / tile_pixels(layer));
-        if (pass < 0) begin
-          sk_report::fail($sformatf(
-                          "campaign: %s output (y %0d, x %0d) in no pass", layer.name, y, x));
-          return;
-        end
         for (int unsigned kk = 0; kk < layer.k; kk++) begin
           int unsigned index = (y * layer.wo + x) * layer.k + kk;
+          int pass = pass_of(y / tile_pixels(layer), x / tile_pixels(layer),
+                             (kk / 8) / job_group_kbs);
+          if (pass < 0) begin
+            sk_report::fail($sformatf(
+                            "campaign: %s output (y %0d, x %0d, k %0d) in no pass",
+                            layer.name, y, x, kk));
+            return;
+          end
           if (layer.write_count[index] == 0) begin
             if (result == sk_reg::result_ok) missing[pass]++;
             continue;
@@ -1329,32 +1443,66 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // fault_campaign
   // -------------------------------------------------------------------------
-  // Small random dense 3x3 layers and two jobs on the target shape. Every
-  // layer has one k-group and one chunk per pass, so a tile names its pass.
-  // Channel counts stay at 24 or below in the small layers, because the
-  // cycles per flip grow with them and the target jobs cover 64.
+  // Sizes of a random campaign layer. Half have one chunk and one k-group
+  // per pass (C and K up to 24), a fifth two chunks (C of 65 to 96, K up to
+  // 16), a fifth two or three k-groups (C up to 24, K of 65 to 136) and a
+  // tenth both (C of 65 to 96, K of 57 to 100). The weight load and the first
+  // fill of a deeper job cost more than several of its passes, so the
+  // deeper kinds keep enough tiles for several passes: H and W run from low
+  // to high in the shallow kind, and from deep_low to deep_high, or to the
+  // middle of that range for both, in the others.
+  function void campaign_sizes(int unsigned low, int unsigned high, int unsigned deep_low,
+                               int unsigned deep_high, output int unsigned h,
+                               output int unsigned w, output int unsigned c,
+                               output int unsigned k);
+    int unsigned shape = $urandom_range(0, 9);
+    if (shape < 5) begin
+      c = $urandom_range(1, 24);
+      k = $urandom_range(1, 24);
+    end else if (shape < 7) begin
+      c = $urandom_range(65, 96);
+      k = $urandom_range(1, 16);
+    end else if (shape < 9) begin
+      c = $urandom_range(1, 24);
+      k = $urandom_range(65, 136);
+    end else begin
+      c         = $urandom_range(65, 96);
+      k         = $urandom_range(57, 100);
+      deep_high = (deep_low + deep_high) / 2;
+    end
+    if (shape >= 5) begin
+      low  = deep_low;
+      high = deep_high;
+    end
+    h = $urandom_range(low, high);
+    w = $urandom_range(low, high);
+  endfunction
+
+  // Random dense 3x3 layers and two jobs on the target shape
   function sk_layer campaign_layer(int unsigned index);
     string       name = $sformatf("campaign_%0d", index);
     int unsigned op = $urandom_range(0, 1);
-    int unsigned h = $urandom_range(6, 24);
-    int unsigned w = $urandom_range(6, 24);
-    int unsigned c = $urandom_range(1, 24);
-    int unsigned k = $urandom_range(1, 24);
+    int unsigned h;
+    int unsigned w;
+    int unsigned c;
+    int unsigned k;
 
     if (index % 100 == 10 && index / 100 < TargetJobs)
       return make_layer({name, "_target"}, 1, 56, 56, 64, 64, 0);
+    campaign_sizes(6, 24, 8, 20, h, w, c, k);
     return make_layer(name, op, h, w, c, k, $urandom_range(0, 1));
   endfunction
 
-  // The 1x1 slice: small random 1x1 layers with one k-group and one chunk
-  // per pass, as above, odd sizes included so that edge tiles are partial
+  // The 1x1 slice: random 1x1 layers of the same draw, odd sizes included
+  // so that edge tiles are partial
   function sk_layer conv1_layer(int unsigned index);
     string       name = $sformatf("conv1_campaign_%0d", index);
-    int unsigned h = $urandom_range(3, 40);
-    int unsigned w = $urandom_range(3, 40);
-    int unsigned c = $urandom_range(1, 24);
-    int unsigned k = $urandom_range(1, 24);
+    int unsigned h;
+    int unsigned w;
+    int unsigned c;
+    int unsigned k;
 
+    campaign_sizes(3, 40, 3, 20, h, w, c, k);
     return make_layer(name, 2, h, w, c, k, $urandom_range(0, 1));
   endfunction
 
@@ -1385,6 +1533,8 @@ class sk_campaign extends sk_tests;
   function void report(output int unsigned totals[5], output int unsigned missed_count,
                        output real covered);
     int unsigned by_time = 0;
+    int unsigned chunk_flips = 0;
+    int unsigned group_flips = 0;
 
     foreach (totals[o]) totals[o] = 0;
     sk_report::note("campaign: flips per site class");
@@ -1446,9 +1596,16 @@ class sk_campaign extends sk_tests;
                class_name(counted[i].kind), counted[i].effect());
     end
 
-    foreach (counted[i]) if (counted[i].by_time) by_time++;
+    foreach (counted[i]) begin
+      if (counted[i].by_time) by_time++;
+      if (counted[i].layer_chunks > 1) chunk_flips++;
+      if (counted[i].layer_groups > 1) group_flips++;
+    end
     $display("MEASURE %s flips %0d in %0d jobs, %0d cycles, %0d charged by time", run_name,
              counted.size(), jobs, campaign_cycles, by_time);
+    $display(
+        "MEASURE %s layers of 2 to %0d chunks: %0d jobs, %0d flips; of 2 to %0d k-groups: %0d jobs, %0d flips",
+        run_name, most_chunks, chunk_jobs, chunk_flips, most_groups, group_jobs, group_flips);
     $display(
         "MEASURE %s corrected %0d, detected and recovered %0d, detected and stopped %0d, harmless %0d, missed %0d",
         run_name, totals[0], totals[1], totals[2], totals[3], totals[4]);
@@ -1459,6 +1616,9 @@ class sk_campaign extends sk_tests;
         not_counted[SK_OUTCOME_SPARE], flip_target, stray_corrections);
     sk_report::check(counted.size() == flip_target, $sformatf(
                      "campaign: %0d flips counted, %0d needed", counted.size(), flip_target));
+    sk_report::check(fill_mismatches == 0, $sformatf(
+                     "campaign: %0d V fills named no chunk of the planned passes",
+                     fill_mismatches));
     sk_report::check(covered >= 99.0, $sformatf(
                      "campaign: %0.2f%% of flips corrected, detected or harmless, target 99%% (%0d missed)",
                      covered,

@@ -19,12 +19,15 @@ class sk_sparse_campaign extends sk_campaign;
   int              list_shared;
   int              acc_ram           [16] [2];
 
-  // blocks of every array in the job's one chunk
+  // blocks of every array in each k-group of the job, and in the k-group
+  // of the flip being drawn or placed
+  int              group_count       [] [16];
+  int              group_most        [];
   int              array_count       [16];
   int              most_blocks;
   int unsigned     sw_record         [];
+  int unsigned     load_kb0;
   longint unsigned load_done;
-  int unsigned     fill_mismatches;
 
   function new(sk_env environment);
     super.new(environment);
@@ -158,14 +161,18 @@ class sk_sparse_campaign extends sk_campaign;
   // -------------------------------------------------------------------------
   // Pass geometry
   // -------------------------------------------------------------------------
-  // Regions and their Z order as in the dense build. A sparse sub-block is
-  // an aligned 2x2 square of tiles (regions start on even tiles), so an
-  // edge square holds only the tiles that exist, and one k-group per
-  // campaign job
+  // Regions and their Z order as in the dense build, with the k-groups
+  // outermost. A sparse sub-block is an aligned 2x2 square of tiles
+  // (regions start on even tiles), so an edge square holds only the tiles
+  // that exist.
   virtual function void campaign_passes(sk_layer layer, output sk_pass_t passes[$]);
     sk_pass_t dense[$];
+    sk_pass_t ordered[$];
     sk_pass_t pass;
     layer_passes(layer, dense);
+    for (int unsigned kb0 = 0; kb0 < layer.kb_count; kb0 += group_kbs(layer.cb_count))
+    foreach (dense[d]) if (dense[d].kb0 == kb0) ordered.push_back(dense[d]);
+    dense = ordered;
     passes.delete();
     pass.ntiles = 0;
     foreach (dense[d]) begin
@@ -194,6 +201,13 @@ class sk_sparse_campaign extends sk_campaign;
     if (pass.ntiles != 0) passes.push_back(pass);
   endfunction
 
+  // Chunks of 8 cbs, the last one partial
+  virtual function void chunk_span(int unsigned chunk, output int unsigned cb0,
+                                   output int unsigned ncb);
+    cb0 = 8 * chunk;
+    ncb = (job.cb_count - cb0 < 8) ? job.cb_count - cb0 : 8;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Monitor
   // -------------------------------------------------------------------------
@@ -201,17 +215,6 @@ class sk_sparse_campaign extends sk_campaign;
   // command taken is its rerun; any other starts the next pass
   virtual function void sample_events();
     super.sample_events();
-    if (sk_tb_top.u_dut.vf_valid && sk_tb_top.u_dut.vf_ready) begin
-      int pass = pass_of(sk_tb_top.u_dut.vf_tile_y[11:0], sk_tb_top.u_dut.vf_tile_x[11:0]);
-      if (pass < 0 || sk_tb_top.u_dut.vf_ntiles != job_passes[pass].ntiles) begin
-        if (fill_mismatches < 8)
-          sk_report::note($sformatf(
-                          "campaign: %s V fill of %0d tiles from tile (y %0d, x %0d), pass %0d",
-                          job.name, sk_tb_top.u_dut.vf_ntiles, sk_tb_top.u_dut.vf_tile_y[11:0],
-                          sk_tb_top.u_dut.vf_tile_x[11:0], pass));
-        fill_mismatches++;
-      end
-    end
     if (sk_tb_top.u_dut.sw_valid && sk_tb_top.u_dut.sw_ready && sk_tb_top.u_dut.sw_chunk == 0) begin
       int pass = int'(acc_next);
       int low  = int'(drain_next) - 2;
@@ -225,7 +228,8 @@ class sk_sparse_campaign extends sk_campaign;
         acc_next        = pass + 1;
       end
     end
-    if (sk_tb_top.u_dut.sd_valid && sk_tb_top.u_dut.sd_ready && load_start == 0)
+    if (sk_tb_top.u_dut.sd_valid && sk_tb_top.u_dut.sd_ready && load_start == 0
+        && sk_tb_top.u_dut.sd_kb0 == load_kb0)
       load_start = env.sys.cycle;
     if (sk_tb_top.u_dut.sd_done && load_start != 0 && load_done == 0) load_done = env.sys.cycle;
   endfunction
@@ -239,17 +243,29 @@ class sk_sparse_campaign extends sk_campaign;
   // -------------------------------------------------------------------------
   function void count_blocks();
     sk_sparse_layer layer;
-    int             counts[$];
 
-    most_blocks = 0;
-    foreach (array_count[r]) array_count[r] = 0;
+    group_count = new[job_groups];
+    group_most  = new[job_groups];
     if (!$cast(layer, job)) return;
-    if (job.op == 2) begin
-      foreach (array_count[r]) array_count[r] = job.kb_count * job.cb_count;
-    end else begin
-      layer.group_blocks(0, array_count);
+    for (int unsigned group = 0; group < job_groups; group++) begin
+      int          counts[16];
+      int unsigned kbs = job.kb_count - group * job_group_kbs;
+      if (kbs > job_group_kbs) kbs = job_group_kbs;
+      if (job.op == 2) begin
+        foreach (counts[r]) counts[r] = int'(kbs * job.cb_count);
+      end else begin
+        layer.group_blocks(group, counts);
+      end
+      group_count[group] = counts;
+      group_most[group]  = 0;
+      foreach (counts[r]) if (counts[r] > group_most[group]) group_most[group] = counts[r];
     end
-    foreach (array_count[r]) most_blocks = (array_count[r] > most_blocks) ? array_count[r] : most_blocks;
+  endfunction
+
+  function void use_group(int pass);
+    int unsigned group = job_passes[pass].kb0 / job_group_kbs;
+    array_count = group_count[group];
+    most_blocks = group_most[group];
   endfunction
 
   // Array sites are aimed at the span in which their own array takes
@@ -263,7 +279,7 @@ class sk_sparse_campaign extends sk_campaign;
     aimed = 1;
     if (flip.stage == SK_STAGE_LOAD) begin
       longint unsigned span = 4 * longint'(most_blocks) * 16
-                            + longint'(job.kb_count) * (env.mem.read_latency + 20) + 40;
+                            + longint'(pass.nkb) * (env.mem.read_latency + 20) + 40;
       return $urandom_range(0, int'(span));
     end
     if (flip.kind == SK_FLIP_RAM_WT || flip.kind == SK_FLIP_RAM_LIST)
@@ -282,24 +298,29 @@ class sk_sparse_campaign extends sk_campaign;
   endfunction
 
   // One flip per pass, as in the dense campaign, or one decoder flip in the
-  // load of the job's k-group and none after it, so that every wrong output
-  // of the job belongs to it
+  // load of one k-group of the job and none other, so that every wrong
+  // output of the job belongs to it. That flip stands for the first pass of
+  // its k-group.
   virtual function void plan_job();
     bit load_job = $urandom_range(0, 99) < LoadJobPct;
+    int load_pass = 0;
 
     count_blocks();
+    load_kb0 = $urandom_range(0, job_groups - 1) * job_group_kbs;
+    while (load_pass + 1 < job_passes.size() && job_passes[load_pass].kb0 != load_kb0)
+      load_pass++;
     sw_record = new[job_passes.size()];
     load_done = 0;
     job_flips.delete();
     pass_flip = new[job_passes.size()];
     for (int p = 0; p < job_passes.size(); p++) begin
-      sk_flip flip = new();
+      sk_flip flip;
       bit     aimed = 0;
-      flip.id         = ++flip_serial;
-      flip.layer_name = job.name;
-      flip.pass       = p;
+      if (load_job && p != load_pass) continue;
+      flip = new_flip(p);
+      use_group(p);
       while (!aimed) begin
-        flip.kind  = (load_job && p == 0) ? SK_FLIP_DECODER : draw_class();
+        flip.kind  = load_job ? SK_FLIP_DECODER : draw_class();
         flip.stage = stage_of(flip.kind);
         flip.array = -1;
         if (flip.kind == SK_FLIP_DECODER && !load_job) continue;
@@ -308,7 +329,6 @@ class sk_sparse_campaign extends sk_campaign;
       end
       pass_flip[p] = flip;
       job_flips.push_back(flip);
-      if (load_job) break;
     end
   endfunction
 
@@ -343,11 +363,13 @@ class sk_sparse_campaign extends sk_campaign;
 
   virtual function void place_word(sk_flip flip);
     sk_pass_t    pass = job_passes[flip.pass];
-    int          array = busy_array();
+    int          array;
     int unsigned v_half = fills[flip.pass].v_half;
     int unsigned fill_writes = pass.ntiles * fills[flip.pass].ncb;
     int          length;
 
+    use_group(flip.pass);
+    array          = busy_array();
     flip.ram_index = -1;
     case (flip.kind)
       SK_FLIP_RAM_V, SK_FLIP_RAM_GUEST_V: begin
@@ -429,20 +451,24 @@ class sk_sparse_campaign extends sk_campaign;
   // -------------------------------------------------------------------------
   // sparse_campaign
   // -------------------------------------------------------------------------
-  // Small random sparse layers with one k-group and one chunk, so that a
-  // tile names its pass, one 1x1 layer in eight, and every 25th job a
-  // 16x16x64 to 64 layer whose lists hold about 26 blocks per array
+  // Random sparse layers of the dense campaign's draw, one 1x1 layer in
+  // eight, and every 25th job a 16x16x64 to 64 layer whose lists hold about
+  // 26 blocks per array
   function sk_layer sparse_campaign_layer(int unsigned index);
     string          name = $sformatf("sparse_campaign_%0d", index);
     sk_sparse_layer layer;
+    int unsigned    op = ($urandom_range(0, 7) == 0) ? 2 : $urandom_range(0, 1);
+    int unsigned    h;
+    int unsigned    w;
+    int unsigned    c;
+    int unsigned    k;
 
     if (index % DeepJobEvery == DeepJobEvery / 2) begin
       layer = sparse_layer({name, "_deep"}, 1, 16, 16, 64, 64);
       layer.occupancy_pct = 40;
     end else begin
-      layer = sparse_layer(name, ($urandom_range(0, 7) == 0) ? 2 : $urandom_range(0, 1),
-                           $urandom_range(6, 24), $urandom_range(6, 24), $urandom_range(1, 24),
-                           $urandom_range(1, 24));
+      campaign_sizes(6, 24, 8, 20, h, w, c, k);
+      layer = sparse_layer(name, op, h, w, c, k);
       layer.occupancy_pct = $urandom_range(20, 95);
       if ($urandom_range(0, 3) == 0) layer.from_dense = 1;
     end
@@ -476,8 +502,5 @@ class sk_sparse_campaign extends sk_campaign;
     end
 
     report(totals, missed_count, covered);
-    sk_report::check(fill_mismatches == 0, $sformatf(
-                     "campaign: %0d V fills named tiles outside the planned passes",
-                     fill_mismatches));
   endtask
 endclass
