@@ -802,18 +802,19 @@ no site table is generated.
 The jobs are random dense 3x3 layers, pad 0 or 1, packed or with stride
 slack, and two jobs on the target shape (56x56x64 to 64, pad 1). The random
 layers are drawn in four kinds, listed below with their share of the jobs.
-A deeper job spends more cycles on its weight load and first fill than on
-several of its passes, so the deeper kinds keep H and W of at least 8 and
-narrow K where it does not add a k-group. The memory answers after 8 to 30
-cycles with ready rates of 90 to 100%.
+A deeper pass takes more cycles, so the deeper kinds keep C and K near the
+smallest values that give two chunks or two k-groups. Their weight load and
+first fill cost more than several passes, so they keep H and W of at least 8
+for several passes per job. The memory answers after 8 to 30 cycles with
+ready rates of 90 to 100%.
 
 ================  =====  =======  =========  =========  ======  ========
 Kind              Share  H and W  C          K          Chunks  K-groups
 ================  =====  =======  =========  =========  ======  ========
-Shallow           50%    6 to 24  1 to 24    1 to 24    1       1
-Several chunks    20%    8 to 20  65 to 96   1 to 16    2       1
-Several k-groups  20%    8 to 20  1 to 24    65 to 136  1       2 or 3
-Both              10%    8 to 14  65 to 96   57 to 100  2       2 or 3
+Shallow           65%    6 to 24  1 to 24    1 to 24    1       1
+Several chunks    15%    8 to 20  65 to 96   1 to 16    2       1
+Several k-groups  10%    8 to 20  1 to 16    65 to 136  1       2 or 3
+Both              10%    8 to 14  65 to 80   57 to 64   2       2
 ================  =====  =======  =========  =========  ======  ========
 
 A pass of more than 8 cbs fills each V half again for every chunk while the
@@ -955,42 +956,45 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design, with the row index class, counted 2,000 flips in 410 jobs and 773,813
-cycles. None was missed and no job stopped, so 100.00% were corrected,
-detected or harmless, against the target of 99%. No log push named a site
-other than the flipped one, and one flip was charged by time. The run left 80
-flips in passes discarded or rerun for another flip and
-80 RAM flips whose word was not read again out of the count, and 2
-corrections were seen with no flipped word read. The table gives the classes
-per site class.
+design counted 2,000 flips in 360 jobs and 1,002,948 cycles. 78 jobs had two
+chunks and 80 two or three k-groups, and 389 and 553 of the counted flips
+fell in them. None was missed and no job stopped, so 100.00% were corrected,
+detected or harmless, against the target of 99%. Three flips of the input
+transform's window registers also drew a report naming another unit, in the
+jobs that saw the 12 corrections with no flipped word read, and one flip was
+charged by time. The run left 46 flips in passes discarded or rerun for
+another flip and 60 RAM flips whose word was not read again out of the count.
+It took 176 s of processor time, against 131 s for the draw of one chunk and
+one k-group per pass (410 jobs, 773,813 cycles), because a flip in a deeper
+pass costs more cycles. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                181          0        163        0        18       0
-PE product                    117          0        108        0         9       0
-PE V, column 0                 92          0         88        0         4       0
-PE V, columns 1-8             116          0        111        0         5       0
-PE active weight              107          0         86        0        21       0
-PE shadow weight               69          0         67        0         2       0
-PE valid and swap              58          0         14        0        44       0
-Checksum column                92          0         79        0        13       0
-Skew and weight delay          57          0         39        0        18       0
-Deskew                         62          0         55        0         7       0
-Accumulate stage               81          0         62        0        19       0
-Array checks                   51          0         45        0         6       0
-Input transform               124          0        118        0         6       0
-Input sum check                50          0         43        0         7       0
-Weight transform               68          0         61        0         7       0
-Output transform              105          0         56        0        49       0
-Output checks                  78          0         12        0        66       0
-Row index and parity           25          0         13        0        12       0
-Activation RAM                131        131          0        0         0       0
-V RAM                          67         67          0        0         0       0
+PE partial sum                179          0        163        0        16       0
+PE product                    110          0        106        0         4       0
+PE V, column 0                104          0         98        0         6       0
+PE V, columns 1-8             120          0        113        0         7       0
+PE active weight              102          0         80        0        22       0
+PE shadow weight               76          0         71        0         5       0
+PE valid and swap              49          0         17        0        32       0
+Checksum column                85          0         78        0         7       0
+Skew and weight delay          76          0         57        0        19       0
+Deskew                         51          0         46        0         5       0
+Accumulate stage               76          0         66        0        10       0
+Array checks                   38          0         34        0         4       0
+Input transform               129          0        120        0         9       0
+Input sum check                50          0         45        0         5       0
+Weight transform               72          0         66        0         6       0
+Output transform              109          0         50        0        59       0
+Output checks                  95          0         30        0        65       0
+Row index and parity           33          0         30        0         3       0
+Activation RAM                102        102          0        0         0       0
+V RAM                          47         47          0        0         0       0
 Weight RAM                     93         93          0        0         0       0
-Accumulator RAM                81         81          0        0         0       0
-Staging RAM                    95         95          0        0         0       0
-Total                       2,000        467      1,220        0       313       0
+Accumulator RAM               104        104          0        0         0       0
+Staging RAM                   100        100          0        0         0       0
+Total                       2,000        446      1,270        0       284       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 Runs on earlier designs missed other flips that are now covered: a swap skew
@@ -1024,40 +1028,43 @@ kbs whose 1x1 weight rows fill one weight half, so K above 64 (with C up to
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
-run (seed bracken) on the present design, with the row index class, counted
-300 flips in 82 jobs and 289,943 cycles. 83 were corrected, 176 detected and
-recovered, 41 harmless, none stopped and none missed, so 100.00% against the
-target of 99%. One flip was charged by time. The run left 17 flips in passes
-rerun for another flip and 6 RAM flips whose word was not read again out of
-the count. The table gives the classes.
+run (seed bracken) on the present design counted 300 flips in 112 jobs and
+316,691 cycles. 30 jobs had two chunks and 20 two or three k-groups, and 42
+and 49 of the counted flips fell in them. 70 were corrected, 171 detected and
+recovered, 59 harmless, none stopped and none missed, so 100.00% against the
+target of 99%. No flip was charged by time. The run left 13 flips in passes
+rerun for another flip and 13 RAM flips whose word was not read again out of
+the count. It took 55 s of processor time, against 45 s for the draw of one
+chunk and one k-group per pass (82 jobs, 289,943 cycles). The table gives the
+classes.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                 32          0         30        0         2       0
-PE product                     13          0         13        0         0       0
-PE V, column 0                 11          0         10        0         1       0
-PE V, columns 1-8              23          0         22        0         1       0
-PE active weight               15          0         10        0         5       0
-PE shadow weight               13          0         12        0         1       0
-PE valid and swap              11          0          1        0        10       0
-Checksum column                 7          0          5        0         2       0
-Skew and weight delay           9          0          9        0         0       0
-Deskew                         10          0          9        0         1       0
-Accumulate stage                6          0          4        0         2       0
-Array checks                    7          0          7        0         0       0
-Input transform                27          0         27        0         0       0
-Input sum check                11          0          9        0         2       0
-Weight transform                4          0          0        0         4       0
-Output transform                6          0          3        0         3       0
-Output checks                  10          0          3        0         7       0
-Row index and parity            2          0          2        0         0       0
-Activation RAM                 21         21          0        0         0       0
-V RAM                          15         15          0        0         0       0
-Weight RAM                     16         16          0        0         0       0
-Accumulator RAM                14         14          0        0         0       0
-Staging RAM                    17         17          0        0         0       0
-Total                         300         83        176        0        41       0
+PE partial sum                 29          0         23        0         6       0
+PE product                     11          0         11        0         0       0
+PE V, column 0                 15          0         13        0         2       0
+PE V, columns 1-8              16          0         14        0         2       0
+PE active weight               14          0         13        0         1       0
+PE shadow weight               10          0         10        0         0       0
+PE valid and swap              13          0          1        0        12       0
+Checksum column                15          0         13        0         2       0
+Skew and weight delay          10          0          8        0         2       0
+Deskew                          2          0          1        0         1       0
+Accumulate stage               14          0          9        0         5       0
+Array checks                    6          0          6        0         0       0
+Input transform                31          0         29        0         2       0
+Input sum check                10          0          7        0         3       0
+Weight transform               11          0          2        0         9       0
+Output transform                8          0          4        0         4       0
+Output checks                  10          0          4        0         6       0
+Row index and parity            5          0          3        0         2       0
+Activation RAM                 16         16          0        0         0       0
+V RAM                          14         14          0        0         0       0
+Weight RAM                     14         14          0        0         0       0
+Accumulator RAM                11         11          0        0         0       0
+Staging RAM                    15         15          0        0         0       0
+Total                         300         70        171        0        59       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 The public registers cost build and run time in every top-level test, because
@@ -1476,43 +1483,53 @@ transform and its row tag are left out, because they run only in the 1x1
 jobs.
 
 One run of ``make test`` (``sparse_campaign``, seed chanterelle) on the
-present design counted 500 flips in 52 jobs and 100,650 cycles. None was
-missed and no job stopped, so 100.00% were corrected, detected or harmless,
-against the target of 99%. No log push named a site other than the flipped
-one, and no flip was charged by time. The run left 10 flips in passes rerun
-for another flip and 35 RAM flips whose word was not read again out of the
-count. The table gives the classes.
+present design counted 500 flips in 56 jobs and 173,195 cycles. 16 jobs had
+two chunks and 17 two or three k-groups, and 129 and 190 of the counted flips
+fell in them. One flip was missed and no job stopped, so 99.80% were
+corrected, detected or harmless, against the target of 99%. The miss is a
+flip of a list entry held in a walker's prefetch queue (known issue
+sparse_walker_queue_flip), listed below as the run prints it. No log push
+named a site other than the flipped one, and no flip was charged by time. The
+run left 22 flips in passes rerun for another flip and 34 RAM flips whose
+word was not read again out of the count. It took 30 s of processor time,
+against 17 s for the draw of one chunk and one k-group per pass (53 jobs,
+93,639 cycles). The table gives the classes.
+
+::
+
+    MISS sk_tb_top.u_dut.u_cluster.g_sparse.g_walk[5].u_walk.queue_reg[2] bit 2,
+    cycle 52433, sparse_campaign_19 pass 17 (list walkers): 17 output bytes wrong
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                 27          0         16        0        11       0
-PE product                     20          0         13        0         7       0
-PE V, column 0                 13          0         13        0         0       0
-PE V, columns 1-8              24          0         13        0        11       0
-PE active weight               12          0          8        0         4       0
-PE shadow weight               11          0          4        0         7       0
-PE valid and swap               6          0          1        0         5       0
-Checksum column                20          0         12        0         8       0
-Skew and weight delay          19          0         10        0         9       0
-Deskew                         16          0          1        0        15       0
-Accumulate stage               25          0         10        0        15       0
-Array checks                    9          0          9        0         0       0
-Input transform                27          0         15        0        12       0
-Input sum check                10          0          6        0         4       0
-Output transform               31          0          7        0        24       0
-Output checks                  13          0          1        0        12       0
-List walkers                   27          0          4        0        23       0
-Sparse decoder                  5          0          0        0         5       0
-Row index and parity           12          0         11        0         1       0
-Activation RAM                 20         19          0        0         1       0
-V RAM, home                    12         10          0        0         2       0
-V RAM, guest                   22          8          0        0        14       0
-Weight bank RAM                39         39          0        0         0       0
-Block list RAM                 37         36          1        0         0       0
-Accumulator RAM                31         31          0        0         0       0
+PE partial sum                 23          0         16        0         7       0
+PE product                     18          0         12        0         6       0
+PE V, column 0                 16          0         15        0         1       0
+PE V, columns 1-8              21          0         18        0         3       0
+PE active weight               24          0         12        0        12       0
+PE shadow weight               15          0         12        0         3       0
+PE valid and swap              11          0          0        0        11       0
+Checksum column                18          0         14        0         4       0
+Skew and weight delay          20          0         15        0         5       0
+Deskew                         11          0          4        0         7       0
+Accumulate stage               22          0          7        0        15       0
+Array checks                   10          0          9        0         1       0
+Input transform                25          0         19        0         6       0
+Input sum check                 9          0          8        0         1       0
+Output transform               29          0         11        0        18       0
+Output checks                  15          0          3        0        12       0
+List walkers                   38          0          9        0        28       1
+Sparse decoder                  8          0          0        0         8       0
+Row index and parity           20          0         14        0         6       0
+Activation RAM                 15         15          0        0         0       0
+V RAM, home                     9          6          0        0         3       0
+V RAM, guest                   15          3          0        0        12       0
+Weight bank RAM                41         41          0        0         0       0
+Block list RAM                 27         26          1        0         0       0
+Accumulator RAM                28         28          0        0         0       0
 Staging RAM                    12         12          0        0         0       0
-Total                         500        155        155        0       190       0
+Total                         500        131        199        0       169       1
 ==========================  =====  =========  =========  =======  ========  ======
 
 An earlier run on the same design, before the campaign planned aligned 2x2

@@ -1158,6 +1158,7 @@ class sk_campaign extends sk_tests;
     longint unsigned bound;
     int unsigned     repeat_before;
     int unsigned     stray_before;
+    int unsigned     corrections_before;
     int unsigned     status;
     int unsigned     result;
     int unsigned     corr_count;
@@ -1181,7 +1182,8 @@ class sk_campaign extends sk_tests;
     // Write-check failures of a campaign job are effects of its flips. They
     // are classified below and taken back out of the run's tally; what no
     // flip explains stays a failure.
-    repeat_before = env.write_check.repeat_bytes;
+    repeat_before      = env.write_check.repeat_bytes;
+    corrections_before = stray_corrections;
     stray_before  = env.write_check.stray_bytes;
 
     // Assertions are off while the job runs, because a flip breaks the
@@ -1329,6 +1331,9 @@ class sk_campaign extends sk_tests;
       if (charged != null) charged.job_effect = "FAULT with no log entry";
     end
     env.write_check.remove(layer);
+    if (stray_corrections != corrections_before)
+      sk_report::note($sformatf("campaign: %s %0d corrections with no flipped word read", layer.name,
+                                stray_corrections - corrections_before));
     classify(result, written);
   endtask
 
@@ -1443,11 +1448,11 @@ class sk_campaign extends sk_tests;
   // -------------------------------------------------------------------------
   // fault_campaign
   // -------------------------------------------------------------------------
-  // Sizes of a random campaign layer. Half have one chunk and one k-group
-  // per pass (C and K up to 24), a fifth two chunks (C of 65 to 96, K up to
-  // 16), a fifth two or three k-groups (C up to 24, K of 65 to 136) and a
-  // tenth both (C of 65 to 96, K of 57 to 100). The weight load and the first
-  // fill of a deeper job cost more than several of its passes, so the
+  // Sizes of a random campaign layer. 65% have one chunk and one k-group
+  // per pass (C and K up to 24), 15% two chunks (C of 65 to 96, K up to
+  // 16), 10% two or three k-groups (C up to 16, K of 65 to 136) and 10%
+  // both (C of 65 to 80, K of 57 to 64). The weight load and the
+  // first fill of a deeper job cost more than several of its passes, so the
   // deeper kinds keep enough tiles for several passes: H and W run from low
   // to high in the shallow kind, and from deep_low to deep_high, or to the
   // middle of that range for both, in the others.
@@ -1455,22 +1460,22 @@ class sk_campaign extends sk_tests;
                                int unsigned deep_high, output int unsigned h,
                                output int unsigned w, output int unsigned c,
                                output int unsigned k);
-    int unsigned shape = $urandom_range(0, 9);
-    if (shape < 5) begin
+    int unsigned shape = $urandom_range(0, 19);
+    if (shape < 13) begin
       c = $urandom_range(1, 24);
       k = $urandom_range(1, 24);
-    end else if (shape < 7) begin
+    end else if (shape < 16) begin
       c = $urandom_range(65, 96);
       k = $urandom_range(1, 16);
-    end else if (shape < 9) begin
-      c = $urandom_range(1, 24);
+    end else if (shape < 18) begin
+      c = $urandom_range(1, 16);
       k = $urandom_range(65, 136);
     end else begin
-      c         = $urandom_range(65, 96);
-      k         = $urandom_range(57, 100);
+      c         = $urandom_range(65, 80);
+      k         = $urandom_range(57, 64);
       deep_high = (deep_low + deep_high) / 2;
     end
-    if (shape >= 5) begin
+    if (shape >= 13) begin
       low  = deep_low;
       high = deep_high;
     end
