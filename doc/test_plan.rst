@@ -1431,7 +1431,7 @@ build walks the k-groups outermost. The decoder loads the block lists and
 weight banks of the next k-group once every pass of the one before has
 committed, and the regions are filled again for it, so a layer of two or three
 k-groups runs each of its tiles once after every reload. V fills take chunks
-of 8 cbs, so C of 65 to 128 gives two. A sparse pass is an aligned 2x2 square
+of 8 cbs, so C of 65 to 96 gives two. A sparse pass is an aligned 2x2 square
 of tiles in the region's Z order, so an edge square holds only the tiles that
 exist, and the passes are found from the V fill pointer as in section 2.5. The
 accumulate stage of a pass starts when the command of its first chunk is

@@ -76,15 +76,15 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers with H and W of 6 to 24 and C and K up to 24 (one chunk, one k-group), or with H and W of 8 to 20 and C of 65 to 96 (two chunks), K of 65 to 136 (two or three k-groups) or both, and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`) |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`) |
 | Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 95.8% of lines, 96.0% of branches; sparse 95.9% and 95.0%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
 | Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
 | Activation and weight fill rate, 16x16x64 layer, memory never stalling | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
-| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The C and K of the 3x3 draw, so one or two chunks and one to three k-groups, with H and W of 3 to 40 (one chunk, one k-group) or 3 to 20 | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`) |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`) |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`) |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`) |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
 
 The sparse figure was 0.501 before the pass gap was removed and the decoder
