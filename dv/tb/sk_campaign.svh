@@ -806,12 +806,12 @@ class sk_campaign extends sk_tests;
     end
     if (sk_tb_top.u_dut.log_valid) begin
       sk_log_push_t push;
-      push.cycle    = env.sys.cycle;
-      push.tile_y   = sk_tb_top.u_dut.log_tile_y;
-      push.tile_x   = sk_tb_top.u_dut.log_tile_x;
-      push.source   = sk_tb_top.u_dut.log_src;
-      push.kind     = sk_tb_top.u_dut.log_kind;
-      push.syndrome = sk_tb_top.u_dut.log_syndrome;
+      push.cycle       = env.sys.cycle;
+      push.tile_y      = sk_tb_top.u_dut.log_tile_y;
+      push.tile_x      = sk_tb_top.u_dut.log_tile_x;
+      push.source      = sk_tb_top.u_dut.log_src;
+      push.kind        = sk_tb_top.u_dut.log_kind;
+      push.syndrome    = sk_tb_top.u_dut.log_syndrome;
       push.last_filled = last_filled;
       pushes.push_back(push);
       last_detection = env.sys.cycle;
@@ -1183,8 +1183,8 @@ class sk_campaign extends sk_tests;
     // are classified below and taken back out of the run's tally; what no
     // flip explains stays a failure.
     repeat_before      = env.write_check.repeat_bytes;
+    stray_before       = env.write_check.stray_bytes;
     corrections_before = stray_corrections;
-    stray_before  = env.write_check.stray_bytes;
 
     // Assertions are off while the job runs, because a flip breaks the
     // invariants of the unit checkers by construction and one stuck register
