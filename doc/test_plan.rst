@@ -813,12 +813,31 @@ falling clock edge. RAM words are inverted by hierarchical reference with the
 helpers of ``dv/tb/sk_fault.svh``. Nothing in the RTL exists for injection, and
 no site table is generated.
 
-The jobs are small random dense 3x3 layers (H and W from 6 to 24, C and K from
-1 to 24, pad 0 or 1, packed or with stride slack) and two jobs on the target
-shape (56x56x64 to 64, pad 1). Every layer has one k-group and one chunk per
-pass, so each tile belongs to exactly one pass. The channel counts of the small
-layers are kept low because the cycles per flip grow with them. The memory
-answers after 8 to 30 cycles with ready rates of 90 to 100%.
+The jobs are random dense 3x3 layers, pad 0 or 1, packed or with stride
+slack, and two jobs on the target shape (56x56x64 to 64, pad 1). The random
+layers are drawn in four kinds, listed below with their share of the jobs.
+A deeper pass takes more cycles, so the deeper kinds keep C and K near the
+smallest values that give two chunks or two k-groups. Their weight load and
+first fill cost more than several passes, so they keep H and W of at least 8
+for several passes per job. The memory answers after 8 to 30 cycles with
+ready rates of 90 to 100%.
+
+================  =====  =======  =========  =========  ======  ========
+Kind              Share  H and W  C          K          Chunks  K-groups
+================  =====  =======  =========  =========  ======  ========
+Shallow           65%    6 to 24  1 to 24    1 to 24    1       1
+Several chunks    15%    8 to 20  65 to 96   1 to 16    2       1
+Several k-groups  10%    8 to 20  1 to 16    65 to 136  1       2 or 3
+Both              10%    8 to 14  65 to 80   57 to 64   2       2
+================  =====  =======  =========  =========  ======  ========
+
+A pass of more than 8 cbs fills each V half again for every chunk while the
+arrays work through the chunk before (unit specification, section 4.9). A
+layer of more than one k-group loads the weights of each k-group into the
+other weight half within every region, so the passes of one tile in the
+second k-group read reloaded weights. A tile belongs to one pass in every
+k-group, and an output byte to the pass of its tile and of the k-group of its
+channel.
 
 Every pass of a job gets one flip. Its site class is drawn with the shares
 below, and inside a class every register bit is equally likely. A register flip
@@ -828,8 +847,9 @@ fill, accumulate or drain, taken from the command interfaces at sk_top). The
 span is shifted as follows, so that the flip hits its own pass and no
 neighbour:
 
-- A V fill flip falls 10 cycles (the input transform's depth) into the fill
-  or later, within one cycle per window of the pass. It fires at once when the
+- A V fill flip is aimed at one chunk of its pass, drawn at random. It falls
+  10 cycles (the input transform's depth) into the fill of that chunk or
+  later, within one cycle per window of the chunk. It fires at once when the
   next fill is taken first, before that fill's windows enter the transform.
 - A PE flip is delayed by the skew of its PE (row plus column plus one), a
   V skew flip by its row, a deskew flip by 16 cycles and an accumulate stage
@@ -842,7 +862,7 @@ neighbour:
 
 A flip fires only within 2 cycles of its aim. A RAM flip goes into a word that
 the pass reads afterwards: an activation word of one of the pass's tile windows
-at the start of its V fill, a V word after the V fill writes it, a weight row
+at the start of the V fill of its chunk, a V word after that fill writes it, a weight row
 of the k-group during accumulate, an accumulator word after one of its writes,
 and a staging word after the drain writes it. After a detection no flip fires
 until a drain that started after it has ended. Drains run in pass order, so
@@ -880,15 +900,20 @@ Accumulator RAM             5%     Word of the pass's half                    Ac
 Staging RAM                 5%     Word of the pass's half                    Drain
 ==========================  =====  =========================================  ==========
 
-The stages are followed on the command interfaces at sk_top. A V fill names
-its tiles, so a V fill of a pass that was filled before marks a rewind, and
-the accumulate and drain commands after it belong to that pass and the ones
-that follow. Every fault log push is taken at sk_top with its cycle. It is
-credited to a flip only when its source names the flipped site, as listed
-below, first to the flip of the pass that owns the logged tile, then to the
-flip of the pass after or before it, then to the latest such flip. A push
-that names no flipped site is kept on the latest flip as a report naming
-another unit and is not a detection.
+The stages are followed on the command interfaces at sk_top. A V fill
+command names its tiles and its first cb but no k-group, so its pass is taken
+from the sequencer's V fill pointer (``vf_ptr_reg`` of sk_seq_pass, the pass
+count of the job modulo 32). The campaign fails when a V fill does not match
+the tiles and one chunk of that pass in its plan. A first chunk of a pass
+that was filled before marks a rewind, and the accumulate and drain commands
+after it belong to that pass and the ones that follow. Every fault log push is
+taken at sk_top with its cycle. It is credited to a flip only when its source
+names the flipped site, as listed below. The logged tile has one pass in each
+k-group, and those filled before the push are tried latest first, each with
+the flip of its own pass, then of the pass after or before it. Then the push
+goes to the latest flip of a fitting site. A push that names no flipped site
+is kept on the latest flip as a report naming another unit and is not a
+detection.
 
 =========================  ====================================================
 Flipped site               Sources that name it
@@ -907,7 +932,7 @@ Any site                   The sequencer's progress bound (26)
 =========================  ====================================================
 
 Wrong, missing and repeated output
-bytes are charged to the flip of the pass that owns their tile. Every read of
+bytes are charged to the flip of the pass that owns their tile and channel. Every read of
 a flipped RAM word is seen at the RAM and must be followed by one count on the
 scratchpad's correction output within 12 cycles, and CORR_COUNT must equal the
 corrections counted in the job. A hang, a write outside the output tensor and
@@ -945,42 +970,45 @@ checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
 One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design, with the row index class, counted 2,000 flips in 410 jobs and 773,813
-cycles. None was missed and no job stopped, so 100.00% were corrected,
-detected or harmless, against the target of 99%. No log push named a site
-other than the flipped one, and one flip was charged by time. The run left 80
-flips in passes discarded or rerun for another flip and
-80 RAM flips whose word was not read again out of the count, and 2
-corrections were seen with no flipped word read. The table gives the classes
-per site class.
+design counted 2,000 flips in 360 jobs and 1,002,948 cycles. 78 jobs had two
+chunks and 80 two or three k-groups, and 389 and 553 of the counted flips
+fell in them. None was missed and no job stopped, so 100.00% were corrected,
+detected or harmless, against the target of 99%. Three flips of the input
+transform's window registers also drew a report naming another unit, in the
+jobs that saw the 12 corrections with no flipped word read, and one flip was
+charged by time. The run left 46 flips in passes discarded or rerun for
+another flip and 60 RAM flips whose word was not read again out of the count.
+It took 176 s of processor time, against 131 s for the draw of one chunk and
+one k-group per pass (410 jobs, 773,813 cycles), because a flip in a deeper
+pass costs more cycles. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                181          0        163        0        18       0
-PE product                    117          0        108        0         9       0
-PE V, column 0                 92          0         88        0         4       0
-PE V, columns 1-8             116          0        111        0         5       0
-PE active weight              107          0         86        0        21       0
-PE shadow weight               69          0         67        0         2       0
-PE valid and swap              58          0         14        0        44       0
-Checksum column                92          0         79        0        13       0
-Skew and weight delay          57          0         39        0        18       0
-Deskew                         62          0         55        0         7       0
-Accumulate stage               81          0         62        0        19       0
-Array checks                   51          0         45        0         6       0
-Input transform               124          0        118        0         6       0
-Input sum check                50          0         43        0         7       0
-Weight transform               68          0         61        0         7       0
-Output transform              105          0         56        0        49       0
-Output checks                  78          0         12        0        66       0
-Row index and parity           25          0         13        0        12       0
-Activation RAM                131        131          0        0         0       0
-V RAM                          67         67          0        0         0       0
+PE partial sum                179          0        163        0        16       0
+PE product                    110          0        106        0         4       0
+PE V, column 0                104          0         98        0         6       0
+PE V, columns 1-8             120          0        113        0         7       0
+PE active weight              102          0         80        0        22       0
+PE shadow weight               76          0         71        0         5       0
+PE valid and swap              49          0         17        0        32       0
+Checksum column                85          0         78        0         7       0
+Skew and weight delay          76          0         57        0        19       0
+Deskew                         51          0         46        0         5       0
+Accumulate stage               76          0         66        0        10       0
+Array checks                   38          0         34        0         4       0
+Input transform               129          0        120        0         9       0
+Input sum check                50          0         45        0         5       0
+Weight transform               72          0         66        0         6       0
+Output transform              109          0         50        0        59       0
+Output checks                  95          0         30        0        65       0
+Row index and parity           33          0         30        0         3       0
+Activation RAM                102        102          0        0         0       0
+V RAM                          47         47          0        0         0       0
 Weight RAM                     93         93          0        0         0       0
-Accumulator RAM                81         81          0        0         0       0
-Staging RAM                    95         95          0        0         0       0
-Total                       2,000        467      1,220        0       313       0
+Accumulator RAM               104        104          0        0         0       0
+Staging RAM                   100        100          0        0         0       0
+Total                       2,000        446      1,270        0       284       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 Runs on earlier designs missed other flips that are now covered: a swap skew
@@ -1003,46 +1031,54 @@ which the cb counter could never match, so the V fill never ended.
 ``flip_no_hang`` keeps both flips as directed cases.
 
 ``conv1_campaign`` runs a 1x1 slice of the campaign with the same classes,
-shares, stages and rules. It counts 300 flips on random 1x1 layers (H and W
-from 3 to 40, C and K from 1 to 24, packed or with stride slack), each with
-one k-group and one chunk per pass. The site of a staging flip is one of the
+shares, stages and rules. It counts 300 flips on random 1x1 layers, packed or
+with stride slack, of the four kinds and C and K ranges of the 3x3 draw. H
+and W run from 3 to 40 in the shallow kind, from 3 to 20 in the kinds of
+several chunks or k-groups and from 3 to 11 in the kind with both. A 1x1 layer runs the chunks and k-groups of a 3x3 layer (unit
+specification, section 2.5). A chunk is up to 8 cbs of a pass whose input
+pixels fill one V half, so C above 64 gives two chunks. A k-group is the n_kb
+kbs whose 1x1 weight rows fill one weight half, so K above 64 (with C up to
+64) gives two or three k-groups. The site of a staging flip is one of the
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
-run (seed bracken) on the present design, with the row index class, counted
-300 flips in 82 jobs and 289,943 cycles. 83 were corrected, 176 detected and
-recovered, 41 harmless, none stopped and none missed, so 100.00% against the
-target of 99%. One flip was charged by time. The run left 17 flips in passes
-rerun for another flip and 6 RAM flips whose word was not read again out of
-the count. The table gives the classes.
+run (seed bracken) on the present design counted 300 flips in 112 jobs and
+316,691 cycles. 30 jobs had two chunks and 20 two or three k-groups, and 42
+and 49 of the counted flips fell in them. 70 were corrected, 171 detected and
+recovered, 59 harmless, none stopped and none missed, so 100.00% against the
+target of 99%. No flip was charged by time. The run left 13 flips in passes
+rerun for another flip and 13 RAM flips whose word was not read again out of
+the count. It took 55 s of processor time, against 45 s for the draw of one
+chunk and one k-group per pass (82 jobs, 289,943 cycles). The table gives the
+classes.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                 32          0         30        0         2       0
-PE product                     13          0         13        0         0       0
-PE V, column 0                 11          0         10        0         1       0
-PE V, columns 1-8              23          0         22        0         1       0
-PE active weight               15          0         10        0         5       0
-PE shadow weight               13          0         12        0         1       0
-PE valid and swap              11          0          1        0        10       0
-Checksum column                 7          0          5        0         2       0
-Skew and weight delay           9          0          9        0         0       0
-Deskew                         10          0          9        0         1       0
-Accumulate stage                6          0          4        0         2       0
-Array checks                    7          0          7        0         0       0
-Input transform                27          0         27        0         0       0
-Input sum check                11          0          9        0         2       0
-Weight transform                4          0          0        0         4       0
-Output transform                6          0          3        0         3       0
-Output checks                  10          0          3        0         7       0
-Row index and parity            2          0          2        0         0       0
-Activation RAM                 21         21          0        0         0       0
-V RAM                          15         15          0        0         0       0
-Weight RAM                     16         16          0        0         0       0
-Accumulator RAM                14         14          0        0         0       0
-Staging RAM                    17         17          0        0         0       0
-Total                         300         83        176        0        41       0
+PE partial sum                 29          0         23        0         6       0
+PE product                     11          0         11        0         0       0
+PE V, column 0                 15          0         13        0         2       0
+PE V, columns 1-8              16          0         14        0         2       0
+PE active weight               14          0         13        0         1       0
+PE shadow weight               10          0         10        0         0       0
+PE valid and swap              13          0          1        0        12       0
+Checksum column                15          0         13        0         2       0
+Skew and weight delay          10          0          8        0         2       0
+Deskew                          2          0          1        0         1       0
+Accumulate stage               14          0          9        0         5       0
+Array checks                    6          0          6        0         0       0
+Input transform                31          0         29        0         2       0
+Input sum check                10          0          7        0         3       0
+Weight transform               11          0          2        0         9       0
+Output transform                8          0          4        0         4       0
+Output checks                  10          0          4        0         6       0
+Row index and parity            5          0          3        0         2       0
+Activation RAM                 16         16          0        0         0       0
+V RAM                          14         14          0        0         0       0
+Weight RAM                     14         14          0        0         0       0
+Accumulator RAM                11         11          0        0         0       0
+Staging RAM                    15         15          0        0         0       0
+Total                         300         70        171        0        59       0
 ==========================  =====  =========  =========  =======  ========  ======
 
 The public registers cost build and run time in every top-level test, because
@@ -1400,27 +1436,32 @@ reads a guest word of cb 0 and tile 0 finds the error.
 
 ``sparse_campaign`` runs the flips of section 2.5 on the sparse build, with
 the same classes of outcome, the same rules of attribution and the same
-printed list of misses, and stops at 500 counted flips. The jobs are small
-random sparse layers (H and W from 6 to 24, C and K from 1 to 24, 20 to 95% of
-blocks stored, one layer in eight a 1x1 layer, one in four with transformed
-int8 filters) and every 25th job a 16x16x64 to 64 layer with 40% of its blocks,
-whose lists hold about 26 blocks per array. Every layer has one k-group and one
-chunk per pass. A sparse pass is an aligned 2x2 square of tiles in the
-region's Z order, so an edge square holds only the tiles that exist, and the
-campaign fails when a V fill names tiles or a tile count outside its plan. The
-accumulate stage of a pass starts when its chunk command is taken (``sw_*``).
-A command whose pass record matches a pass still in flight is that pass's
-rerun.
+printed list of misses, and stops at 500 counted flips. The jobs are random
+sparse layers of the four kinds of section 2.5, with their shares, H and W, C
+and K (20 to 95% of blocks stored, one layer in eight a 1x1 layer, one in four
+with transformed int8 filters), and every 25th job a 16x16x64 to 64 layer with
+40% of its blocks, whose lists hold about 26 blocks per array. The sparse
+build walks the k-groups outermost. The decoder loads the block lists and
+weight banks of the next k-group once every pass of the one before has
+committed, and the regions are filled again for it, so a layer of two or three
+k-groups runs each of its tiles once after every reload. V fills take chunks
+of 8 cbs, so C of 65 to 96 gives two. A sparse pass is an aligned 2x2 square
+of tiles in the region's Z order, so an edge square holds only the tiles that
+exist, and the passes are found from the V fill pointer as in section 2.5. The
+accumulate stage of a pass starts when the command of its first chunk is
+taken (``sw_*``). A command whose pass record matches a pass still in flight
+is that pass's rerun.
 
 ``dv/tb/sk_sparse.vlt`` also makes the registers of sk_sparse_walk and of the
 sparse decoder public. The sparse RAMs are found through VPI by their place in
 the hierarchy, and a V, accumulator or staging flip goes into the word of the
 n-th write of its half after the stage starts, n drawn over the writes that
 the pass makes. A weight bank or list flip goes into a word of the k-group's
-list length (``sd_len``) during accumulate. One job in five carries a single
-decoder flip during its k-group load and no other flip, so that every effect
-of the job belongs to it, and a decoder flip whose aim falls after the load
-ends is not fired. The classes that differ from section 2.5 are listed below.
+list length (``sd_len``) during accumulate, and array sites are aimed with
+the block counts of the pass's own k-group. One job in five carries a single
+decoder flip during the load of one of its k-groups, drawn at random, and no
+other flip, so that every effect of the job belongs to it, and a decoder flip
+whose aim falls after that load ends is not fired. The classes that differ from section 2.5 are listed below.
 
 ==========================  =====  =========================================  ==========
 Class                       Share  Registers or words                         Stage
@@ -1456,43 +1497,53 @@ transform and its row tag are left out, because they run only in the 1x1
 jobs.
 
 One run of ``make test`` (``sparse_campaign``, seed chanterelle) on the
-present design counted 500 flips in 52 jobs and 100,650 cycles. None was
-missed and no job stopped, so 100.00% were corrected, detected or harmless,
-against the target of 99%. No log push named a site other than the flipped
-one, and no flip was charged by time. The run left 10 flips in passes rerun
-for another flip and 35 RAM flips whose word was not read again out of the
-count. The table gives the classes.
+present design counted 500 flips in 56 jobs and 173,195 cycles. 16 jobs had
+two chunks and 17 two or three k-groups, and 129 and 190 of the counted flips
+fell in them. One flip was missed and no job stopped, so 99.80% were
+corrected, detected or harmless, against the target of 99%. The miss is a
+flip of a list entry held in a walker's prefetch queue (known issue
+sparse_walker_queue_flip), listed below as the run prints it. No log push
+named a site other than the flipped one, and no flip was charged by time. The
+run left 22 flips in passes rerun for another flip and 34 RAM flips whose
+word was not read again out of the count. It took 30 s of processor time,
+against 17 s for the draw of one chunk and one k-group per pass (53 jobs,
+93,639 cycles). The table gives the classes.
+
+::
+
+    MISS sk_tb_top.u_dut.u_cluster.g_sparse.g_walk[5].u_walk.queue_reg[2] bit 2,
+    cycle 52433, sparse_campaign_19 pass 17 (list walkers): 17 output bytes wrong
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
 ==========================  =====  =========  =========  =======  ========  ======
-PE partial sum                 27          0         16        0        11       0
-PE product                     20          0         13        0         7       0
-PE V, column 0                 13          0         13        0         0       0
-PE V, columns 1-8              24          0         13        0        11       0
-PE active weight               12          0          8        0         4       0
-PE shadow weight               11          0          4        0         7       0
-PE valid and swap               6          0          1        0         5       0
-Checksum column                20          0         12        0         8       0
-Skew and weight delay          19          0         10        0         9       0
-Deskew                         16          0          1        0        15       0
-Accumulate stage               25          0         10        0        15       0
-Array checks                    9          0          9        0         0       0
-Input transform                27          0         15        0        12       0
-Input sum check                10          0          6        0         4       0
-Output transform               31          0          7        0        24       0
-Output checks                  13          0          1        0        12       0
-List walkers                   27          0          4        0        23       0
-Sparse decoder                  5          0          0        0         5       0
-Row index and parity           12          0         11        0         1       0
-Activation RAM                 20         19          0        0         1       0
-V RAM, home                    12         10          0        0         2       0
-V RAM, guest                   22          8          0        0        14       0
-Weight bank RAM                39         39          0        0         0       0
-Block list RAM                 37         36          1        0         0       0
-Accumulator RAM                31         31          0        0         0       0
+PE partial sum                 23          0         16        0         7       0
+PE product                     18          0         12        0         6       0
+PE V, column 0                 16          0         15        0         1       0
+PE V, columns 1-8              21          0         18        0         3       0
+PE active weight               24          0         12        0        12       0
+PE shadow weight               15          0         12        0         3       0
+PE valid and swap              11          0          0        0        11       0
+Checksum column                18          0         14        0         4       0
+Skew and weight delay          20          0         15        0         5       0
+Deskew                         11          0          4        0         7       0
+Accumulate stage               22          0          7        0        15       0
+Array checks                   10          0          9        0         1       0
+Input transform                25          0         19        0         6       0
+Input sum check                 9          0          8        0         1       0
+Output transform               29          0         11        0        18       0
+Output checks                  15          0          3        0        12       0
+List walkers                   38          0          9        0        28       1
+Sparse decoder                  8          0          0        0         8       0
+Row index and parity           20          0         14        0         6       0
+Activation RAM                 15         15          0        0         0       0
+V RAM, home                     9          6          0        0         3       0
+V RAM, guest                   15          3          0        0        12       0
+Weight bank RAM                41         41          0        0         0       0
+Block list RAM                 27         26          1        0         0       0
+Accumulator RAM                28         28          0        0         0       0
 Staging RAM                    12         12          0        0         0       0
-Total                         500        155        155        0       190       0
+Total                         500        131        199        0       169       1
 ==========================  =====  =========  =========  =======  ========  ======
 
 An earlier run on the same design, before the campaign planned aligned 2x2
@@ -1522,7 +1573,8 @@ per class the drawn flips that were not counted and why: not fired (the aim
 passed during a recovery, the stage did not start again, a RAM word waited
 for a write that did not come, or a decoder aim fell after the load),
 unresolved (the pass was rerun or discarded for another flip), never read, and
-spare (fired after the campaign had its flips).
+spare (fired after the campaign had its flips). Each also prints its jobs and
+counted flips on layers of two or more chunks and of two or more k-groups.
 
 3 Planned tests
 ===============
