@@ -178,8 +178,11 @@ The findings are listed below.
      - Every retry in accumulate refills V from the activation half, starting
        at chunk 0, before accumulating again. The activation half is held until
        commit.
-     - Every rewind refills V from chunk 0. A fault test with several chunks
-       per pass (C = 192, fault in chunk 2) is not built yet.
+     - Every rewind refills V from chunk 0. ``retry_chunks`` (both builds)
+       puts a partial sum flip, and in another job a V parity bit flipped
+       before the V encoder, in chunk 2 of a pass of a 16x16x192 to 80 layer,
+       and requires one rewind whose first V fill starts at cb 0, the
+       failure logged by its array, OK and exact output.
    * - DR-14
      - A 32-byte activation beat holds 32 channels of one pixel. With the bank
        chosen by (y mod 4, x mod 4) its four words go to one single-port bank,
@@ -200,9 +203,11 @@ The findings are listed below.
        accumulator double error. Only faults that arise in the drain repeat
        the drain.
      - Update-count and accumulator double errors found in the drain rerun
-       the pass (no drain repeat is built). ``ram_double_errors`` covers the
-       accumulator double error; a directed dropped-update test is not built
-       yet.
+       the pass. ``ram_double_errors`` covers the accumulator double error.
+       ``retry_dropped_update`` (both builds) clears the accumulate stage's
+       valid bit of one item in chunk 1 and in chunk 2 of a three-chunk pass
+       and requires update count entries with the count one short, one
+       rewind, no drain repeat, OK and exact output.
    * - DR-16
      - One failure count serves the three uncommitted passes in flight. A
        permanent fault can get four retries when the count clears on an older
@@ -213,7 +218,11 @@ The findings are listed below.
        when that pass commits.
      - Each ring record holds its own failure count and charged flag.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
-       pass, job completes). The sequencer unit test runs two and three
+       pass, job completes). ``retry_bound`` runs on three-chunk passes of a
+       three-k-group layer two failures of one pass and then two of the
+       next (OK), and three of one pass (FAULT, SUSPECT), and on a
+       two-k-group layer one failure in each of three passes in flight in
+       one attempt (OK, one rewind). The sequencer unit test runs two and three
        failures of one pass and one failure in each of three passes.
        ``make formal`` proves that a third failure stops the job (task third)
        and the retry bound at the commit point (task pipeline).

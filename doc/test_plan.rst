@@ -353,6 +353,47 @@ retry_stream                           C = 520 and 600 (streamed rows): a lane
                                        error in a streamed row after its first
                                        write. Each job ends OK and exact, and a
                                        rerun pass streams its rows again
+retry_chunks                           16x16x192 to 80, pad 1 (three chunks per
+                                       pass, five k-groups), one fault in chunk 2 of
+                                       a pass early in the layer: a partial sum
+                                       flip, and in another job the parity bit of
+                                       one channel flipped in a V write of that
+                                       chunk before the V encoder. Each job ends
+                                       OK and exact with one rewind, no drain
+                                       repeat, the first V fill after the rewind
+                                       at cb 0 of the commit point, and only lane
+                                       or V parity entries of the flipped array in
+                                       the failing pass (DR-13). Also in the
+                                       sparse build's list, with every block
+                                       stored
+retry_dropped_update                   The same layer shape, one job each with the
+                                       accumulate stage's valid bit of one item
+                                       cleared in chunk 1 and in chunk 2 of a pass,
+                                       neither the pass's first cb nor its last
+                                       item (all 16 arrays in the dense build, one
+                                       array in the sparse build): update count
+                                       entries only, syndrome CB - 1, source 0 in
+                                       the dense build and the array in the
+                                       sparse build, one rewind and no drain
+                                       repeat, OK and exact (DR-15). Also in the
+                                       sparse build's list
+retry_bound                            12x12x160 to 72 (three chunks, three
+                                       k-groups): a partial sum flip in a later
+                                       chunk of one pass on two attempts and of the
+                                       next pass on two attempts, OK and exact
+                                       after four rewinds; one pass failing on
+                                       three attempts, FAULT, SUSPECT naming the
+                                       array, two rewinds, every entry a lane
+                                       failure of that pass, the passes before it
+                                       written whole and once and no other. On
+                                       16x16x64 to 128 (two k-groups), three passes
+                                       in flight failing in one attempt (a lane
+                                       failure in the last block of the oldest, a
+                                       V double error read by the first block of
+                                       the next, an input-transform failure in the
+                                       youngest's V fill): one rewind, the three
+                                       entries in their passes, OK and exact
+                                       (DR-16)
 detect_xform_addr                      One flip each in an activation read address
                                        and enable, the V fill command, the slot
                                        issue counter, and the V write address,
@@ -1510,27 +1551,7 @@ for a write that did not come, or a decoder aim fell after the load),
 unresolved (the pass was rerun or discarded for another flip), never read, and
 spare (fired after the campaign had its flips).
 
-3 Planned tests
-===============
-
-The cases below are specified and not yet built. Each names the design
-review finding it covers.
-
-=====================================  ===============================================
-Test                                   Case
-=====================================  ===============================================
-retry_chunks (DR-13)                   C = 192, lane fault in chunk 2; the rerun
-                                       refills V from chunk 0 and the output is exact.
-                                       A flip between the parity generator and the V
-                                       encoder recovers in one retry
-retry_dropped_update (DR-15)           A valid bit cleared in the accumulate pipeline;
-                                       the count mismatch reruns the pass, not the
-                                       drain
-retry_bound (DR-16)                    Three single transients in three passes in
-                                       flight complete the job
-=====================================  ===============================================
-
-4 Coverage
+3 Coverage
 ==========
 
 Both top-level testbenches are built with line and user coverage (Verilator
@@ -1559,7 +1580,7 @@ branches of a build are below 90%. It prints the uncovered points per file
 and writes annotated sources to ``build/coverage/<build>/annotated``. A cover
 property that is never hit stays in and is printed as never hit.
 
-4.1 Exclusions
+3.1 Exclusions
 --------------
 
 Each exclusion names its file and lines, its build and its reason. The three
@@ -1574,7 +1595,7 @@ sk_secded_dec.v 19 to 33    Both   data_position, for the POSITION parameter
 sk_secded_word.v 21 to 32   Both   check_bits, for the lane and tail widths
 ==========================  =====  ==========================================
 
-4.2 Cover points
+3.2 Cover points
 ----------------
 
 The cover points are cover properties in bound checkers. Those below were
@@ -1609,7 +1630,7 @@ c_guest_block        A sparse array reads a guest block
 c_walk_addr_fail     The walker's weight or V address check fails
 ===================  ====================================================
 
-4.3 Results
+3.3 Results
 -----------
 
 The figures below come from the CI runs of ``make test`` on a clean clone,
@@ -1631,7 +1652,7 @@ The cover points never hit are listed in the known issues
 of a top-level testbench and about 30% to its run time, which is less than a
 second build and a second run of the CI lists would cost.
 
-5 Continuous integration
+4 Continuous integration
 ========================
 
 ``.ci/run`` installs the Python packages, checks the tools and runs the test

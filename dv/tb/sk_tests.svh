@@ -48,6 +48,7 @@ class sk_tests;
   `include "sk_tests_queue.svh"
   `include "sk_tests_fault.svh"
   `include "sk_tests_retry.svh"
+  `include "sk_tests_retry_pass.svh"
   `include "sk_tests_conv1.svh"
   `include "sk_tests_detect.svh"
   `include "sk_tests_hang.svh"

@@ -11,6 +11,9 @@
       "retry_stages":        retry_stages();
       "retry_target":        retry_target();
       "retry_stream":        retry_stream();
+      "retry_chunks":        retry_chunks();
+      "retry_dropped_update": retry_dropped_update();
+      "retry_bound":         retry_bound();
       default:               found = 1'b0;
     endcase
   endtask
