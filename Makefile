@@ -68,7 +68,7 @@ TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign state_flip
                     regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
                     sparse_format sparse_retry sparse_reset sparse_target sparse_head_group \
                     sparse_head_repair sparse_head_stop sparse_head_deep sparse_lane_last sparse_acc_group \
-                    sparse_wrap sparse_unused_slots retry_chunks retry_dropped_update
+                    sparse_wrap sparse_unused_slots retry_chunks retry_dropped_update retry_bound
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal formal-extra clean

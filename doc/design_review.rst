@@ -220,9 +220,10 @@ The findings are listed below.
        ``retry_third_failure`` and ``retry_weight_dbe`` (two failures of one
        pass, job completes). ``retry_bound`` runs on three-chunk passes of a
        three-k-group layer two failures of one pass and then two of the
-       next (OK), and three of one pass (FAULT, SUSPECT), and on a
-       two-k-group layer one failure in each of three passes in flight in
-       one attempt (OK, one rewind). The sequencer unit test runs two and three
+       next (OK, four rewinds), and three of one pass (FAULT, SUSPECT), in
+       both builds, and in the dense build one failure in each of three
+       passes in flight in one attempt on a two-k-group layer (OK, one
+       rewind). The sequencer unit test runs two and three
        failures of one pass and one failure in each of three passes.
        ``make formal`` proves that a third failure stops the job (task third)
        and the retry bound at the commit point (task pipeline).

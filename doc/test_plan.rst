@@ -393,7 +393,10 @@ retry_bound                            12x12x160 to 72 (three chunks, three
                                        the next, an input-transform failure in the
                                        youngest's V fill): one rewind, the three
                                        entries in their passes, OK and exact
-                                       (DR-16)
+                                       (DR-16). The sparse build's list runs the
+                                       first two jobs with every block stored, and
+                                       checks the bytes written after the stop
+                                       for exactness and write-once only
 detect_xform_addr                      One flip each in an activation read address
                                        and enable, the V fill command, the slot
                                        issue counter, and the V write address,

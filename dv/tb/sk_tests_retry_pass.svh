@@ -151,6 +151,37 @@
     return layer;
   endfunction
 
+  // Outputs of a stopped job in either build: every byte written holds the
+  // model's value and was written once, and some bytes were not written
+  function void check_written(sk_layer layer, string what);
+    int unsigned written = 0;
+    int unsigned mismatches = 0;
+    int unsigned repeats = 0;
+    int unsigned total = layer.ho * layer.wo * layer.k;
+
+    if (env.scoreboard.run_model(layer, layer.k) != 0) begin
+      sk_report::fail($sformatf("%s: the reference model failed", what));
+      return;
+    end
+    for (int unsigned y = 0; y < layer.ho; y++)
+      for (int unsigned x = 0; x < layer.wo; x++)
+        for (int unsigned kk = 0; kk < layer.k; kk++) begin
+          int unsigned index = (y * layer.wo + x) * layer.k + kk;
+          bit [39:0] addr = layer.out_addr + 40'(longint'(y) * layer.out_row_stride)
+                          + 40'(longint'(x) * layer.out_pix_stride) + 40'(kk);
+          if (layer.write_count[index] == 0) continue;
+          written++;
+          if (layer.write_count[index] > 1) repeats++;
+          if (env.mem.read_byte(addr) != model_out[index]) mismatches++;
+        end
+    sk_report::note($sformatf("%s: %0d of %0d output bytes written", what, written, total));
+    sk_report::check(mismatches == 0 && repeats == 0, $sformatf(
+                     "%s: %0d written bytes differ from the model, %0d written more than once",
+                     what, mismatches, repeats));
+    sk_report::check(written < total, $sformatf("%s: every output byte written after a stop",
+                                                what));
+  endfunction
+
   static function bit in_pass(sk_pass_t pass, int unsigned data0);
     for (int unsigned slot = 0; slot < pass.ntiles; slot++)
       if (((data0 >> 12) & 32'hfff) == pass.ty[slot] && (data0 & 32'hfff) == pass.tx[slot])
@@ -169,13 +200,22 @@
     return count;
   endfunction
 
-  // Job end of a recovered job: OK, no suspect, exact output written once
+  // SUSPECT keeps its value until reset, so a recovered job must leave it
+  // as it was before the job
+  int unsigned suspect_before;
+
+  task note_suspect();
+    env.read(sk_reg::suspect, suspect_before);
+  endtask
+
+  // Job end of a recovered job: OK and SUSPECT unchanged
   task check_recovered(string what, sk_layer layer, int unsigned count_before);
     int unsigned suspect;
     check_end(what, sk_reg::result_ok, 0, count_before);
     env.read(sk_reg::suspect, suspect);
-    sk_report::check((suspect & suspect_valid) == 0, $sformatf(
-                     "%s: SUSPECT 0x%08h after a recovered failure", what, suspect));
+    sk_report::check(suspect == suspect_before, $sformatf(
+                     "%s: SUSPECT 0x%08h after a recovered failure, 0x%08h before the job", what,
+                     suspect, suspect_before));
   endtask
 
   // Sources a lane or V parity failure of an array site can carry: its own
@@ -243,6 +283,7 @@
     end
 
     env.read(sk_reg::job_count, count_before);
+    note_suspect();
     retry_flips = 0;
     fault.armed = 1;
     fork
@@ -406,6 +447,7 @@
                                    layer.name);
 
     env.read(sk_reg::job_count, count_before);
+    note_suspect();
     retry_flips = 0;
     fault.armed = 1;
     fork
@@ -416,6 +458,10 @@
         // the accumulate stage is about 25 items behind the cluster input
         if (done && !env.sparse) env.cycles(40);
         if (done) begin
+          // the cluster checker sees an item without its write, which is
+          // the fault itself; this simulator switches every assertion at
+          // once, so the job is judged by its status, log and output
+          $assertoff;
           if (env.sparse) drop_sparse(array, bound, done);
           else drop_dense(index % 16, bound, done);
         end
@@ -424,6 +470,7 @@
     join_none
     start_job(layer);
     retry_wait(what, layer, ended);
+    $asserton;
     if (!ended) return;
 
     sk_report::check(retry_flips == 1, $sformatf("%s: the fault never fired", what));
@@ -471,6 +518,10 @@
   //                first block and the youngest by an input-transform
   //                failure in its V fill. One count would reach three; one
   //                count per pass gives one each, so one rewind, OK and exact
+  // The sparse build runs the first two, with every block stored, and
+  // checks the bytes written after the stop without the dense pass order.
+  // Its in-flight job is not built, because its V double error would need
+  // the merged home and guest V words found through VPI.
   task retry_bound();
     fault_setup();
     env.mem.read_latency  = $urandom_range(20, 60);
@@ -478,18 +529,15 @@
     env.mem.set_backpressure(80, 100);
     sk_report::note($sformatf("memory: %s", env.mem.describe()));
 
-    if (env.sparse) begin
-      sk_report::fail("retry_bound runs in the dense build");
-      return;
-    end
     bound_two_each();
     bound_third();
-    bound_in_flight();
+    if (!env.sparse) bound_in_flight();
   endtask
 
   // Random pass of 8 tiles whose next pass also has 8 tiles
   function int unsigned full_pair(sk_pass_t passes[$]);
     int unsigned picks[$];
+    if (env.sparse) return $urandom_range(1, 12);
     for (int unsigned p = 1; p + 1 < passes.size() && p < 14; p++)
       if (passes[p].ntiles == 8 && passes[p+1].ntiles == 8) picks.push_back(p);
     return picks[$urandom_range(0, picks.size() - 1)];
@@ -503,7 +551,7 @@
     for (int unsigned attempt = 0; attempt < count && done; attempt++) begin
       int unsigned chunk = $urandom_range(1, (layer.cb_count + 7) / 8 - 1);
       wait_in_chunk(layer, passes[index], index, chunk, limit, done);
-      if (done) fault.deposit_when_busy(site, 20, limit, done);
+      if (done) fault.deposit_when_busy(site, env.sparse ? 4 : 20, limit, done);
       if (done) begin
         retry_flips++;
         sk_report::note($sformatf("fault: pass %0d attempt %0d, chunk %0d", index, attempt + 1,
@@ -535,6 +583,7 @@
                       index + 1, layer.name);
 
     env.read(sk_reg::job_count, count_before);
+    note_suspect();
     retry_flips = 0;
     fault.armed = 1;
     fork
@@ -556,8 +605,9 @@
     sk_report::check(log_count(data0, array, 0) == data0.size() && data0.size() >= 4, $sformatf(
                      "%s: %0d log entries, %0d lane failures of array %0d, expected all and 4 or more",
                      what, data0.size(), log_count(data0, array, 0), array));
-    foreach (data0[i])
-      sk_report::check(in_pass(passes[index], data0[i]) || in_pass(passes[index+1], data0[i]),
+    if (!env.sparse)
+      foreach (data0[i])
+        sk_report::check(in_pass(passes[index], data0[i]) || in_pass(passes[index+1], data0[i]),
                        $sformatf("%s: log entry %0d outside passes %0d and %0d", what, i, index,
                                  index + 1));
     sk_report::check(pass_rewinds == 4, $sformatf("%s: %0d rewinds, expected 4", what,
@@ -589,6 +639,7 @@
     what  = $sformatf("%s three times in pass %0d of %s", site.describe(), index, layer.name);
 
     env.read(sk_reg::job_count, count_before);
+    note_suspect();
     retry_flips = 0;
     fault.armed = 1;
     fork
@@ -611,14 +662,19 @@
     sk_report::check(data0.size() >= 3 && log_count(data0, array, 0) == data0.size(), $sformatf(
                      "%s: %0d log entries, %0d lane failures of array %0d, expected all and 3 or more",
                      what, data0.size(), log_count(data0, array, 0), array));
-    foreach (data0[i])
-      sk_report::check(in_pass(passes[index], data0[i]), $sformatf(
-                       "%s: log entry %0d outside pass %0d", what, i, index));
     sk_report::check(pass_rewinds == 2, $sformatf("%s: %0d rewinds, expected 2", what,
                                                   pass_rewinds));
-    check_partial(layer, 1, index, what, full);
-    sk_report::check(full == index, $sformatf("%s: %0d passes written whole, expected the %0d before the failing one",
-                                              what, full, index));
+    if (env.sparse) begin
+      check_written(layer, what);
+    end else begin
+      foreach (data0[i])
+        sk_report::check(in_pass(passes[index], data0[i]), $sformatf(
+                         "%s: log entry %0d outside pass %0d", what, i, index));
+      check_partial(layer, 1, index, what, full);
+      sk_report::check(full == index, $sformatf(
+                       "%s: %0d passes written whole, expected the %0d before the failing one",
+                       what, full, index));
+    end
     clear_job_state();
   endtask
 
@@ -658,6 +714,7 @@
     what    = $sformatf("passes %0d to %0d in flight of %s", index, index + 2, layer.name);
 
     env.read(sk_reg::job_count, count_before);
+    note_suspect();
     retry_flips = 0;
     lane_done   = 0;
     v_done      = 0;
@@ -707,6 +764,8 @@
         int unsigned kind = (data0[i] >> 29) & 32'h7;
         if (source == array && kind == 0 && in_pass(passes[index], data0[i])) lanes++;
         else if (source == 17 && kind == 5 && in_pass(passes[index+1], data0[i])) v_errors++;
+        // the bad V word also reaches its array with bad parity
+        else if (source == v_array && kind == 1 && in_pass(passes[index+1], data0[i])) continue;
         else if (source == 22 && kind == 2 && in_pass(passes[index+2], data0[i])) fills++;
         else
           sk_report::fail($sformatf("%s: log entry %0d is none of the three failures", what, i));
