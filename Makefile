@@ -55,7 +55,7 @@ TOP_TESTS := fault_campaign region_bounds act_refetch_deep state_flips retry_tar
              dense_target reset_mid act_fill_rate ring_wrap irq_status error_log queue_meet \
              header_sync bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile \
              ram_double_errors retry_third_failure retry_weight_dbe retry_stages retry_stream \
-             retry_chunks retry_dropped_update retry_bound \
+             retry_chunks retry_dropped_update retry_dropped_first retry_bound \
              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew \
              detect_drain_addr deep_extremes thin_layers stride_limits vfill_ready_hold flip_no_hang \
              flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe
@@ -68,7 +68,8 @@ TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign state_flip
                     regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
                     sparse_format sparse_retry sparse_reset sparse_target sparse_head_group \
                     sparse_head_repair sparse_head_stop sparse_head_deep sparse_lane_last sparse_acc_group \
-                    sparse_wrap sparse_unused_slots retry_chunks retry_dropped_update retry_bound
+                    sparse_wrap sparse_unused_slots retry_chunks retry_dropped_update \
+                    retry_dropped_first retry_bound
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal formal-extra clean

@@ -207,7 +207,11 @@ The findings are listed below.
        ``retry_dropped_update`` (both builds) clears the accumulate stage's
        valid bit of one item in chunk 1 and in chunk 2 of a three-chunk pass
        and requires update count entries with the count one short, one
-       rewind, no drain repeat, OK and exact output.
+       rewind, no drain repeat, OK and exact output. ``retry_dropped_first``
+       drops the only update of a word whose pass expects a count of 1
+       (C = 8). The word left by the pass two before then holds that count,
+       and the job ends OK with wrong output and no log entry in both builds
+       (known issue retry_dropped_first).
    * - DR-16
      - One failure count serves the three uncommitted passes in flight. A
        permanent fault can get four retries when the count clears on an older

@@ -377,6 +377,15 @@ retry_dropped_update                   The same layer shape, one job each with t
                                        sparse build, one rewind and no drain
                                        repeat, OK and exact (DR-15). Also in the
                                        sparse build's list
+retry_dropped_first                    16x16x8 to 80, pad 1 (one cb, so every
+                                       accumulator word takes one update, written
+                                       without a read): that first update of one
+                                       item dropped in a pass whose accumulator
+                                       half was used two passes before, so the
+                                       word left there holds the expected count
+                                       of 1. It must be logged and rerun, OK and
+                                       exact (DR-15). Also in the sparse build's
+                                       list
 retry_bound                            12x12x160 to 72 (three chunks, three
                                        k-groups): a partial sum flip in a later
                                        chunk of one pass on two attempts and of the
@@ -396,7 +405,12 @@ retry_bound                            12x12x160 to 72 (three chunks, three
                                        (DR-16). The sparse build's list runs the
                                        first two jobs with every block stored, and
                                        checks the bytes written after the stop
-                                       for exactness and write-once only
+                                       for exactness and write-once only. A lane
+                                       failure is logged again at every later
+                                       write of its word, in the sparse build
+                                       until the arrays end the chunk commands
+                                       they hold, so the log may overflow there;
+                                       every entry kept must be one expected
 detect_xform_addr                      One flip each in an activation read address
                                        and enable, the V fill command, the slot
                                        issue counter, and the V write address,

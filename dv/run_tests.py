@@ -42,6 +42,7 @@ SEEDS = {
     "retry_stream": [("kestrel", 307), ("bittern", 311)],
     "retry_chunks": [("sandpiper", 347), ("whimbrel", 349)],
     "retry_dropped_update": [("turnstone", 353), ("knot", 359)],
+    "retry_dropped_first": [("ruff", 379), ("stint", 383)],
     "retry_bound": [("redshank", 367), ("greenshank", 373)],
     "detect_xform_addr": [("minnow", 157), ("roach", 163)],
     "detect_acc_tag": [("tench", 167), ("bream", 173)],

@@ -13,6 +13,7 @@
       "retry_stream":        retry_stream();
       "retry_chunks":        retry_chunks();
       "retry_dropped_update": retry_dropped_update();
+      "retry_dropped_first": retry_dropped_first();
       "retry_bound":         retry_bound();
       default:               found = 1'b0;
     endcase

@@ -182,6 +182,19 @@
                                                 what));
   endfunction
 
+  // Reads and prints the error log. A lane failure is logged again by every
+  // later write of its accumulator word until the issue stops, and in the
+  // sparse build the arrays finish the chunk commands they hold, so the log
+  // may overflow; the entries kept must still be those expected.
+  task pass_log(string what, output int unsigned data0[$]);
+    int unsigned data1    [$];
+    bit          overflow;
+
+    read_log(data0, data1, overflow);
+    foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
+    if (overflow) sk_report::note($sformatf("%s: error log overflow", what));
+  endtask
+
   static function bit in_pass(sk_pass_t pass, int unsigned data0);
     for (int unsigned slot = 0; slot < pass.ntiles; slot++)
       if (((data0 >> 12) & 32'hfff) == pass.ty[slot] && (data0 & 32'hfff) == pass.tx[slot])
@@ -309,7 +322,7 @@
 
     sk_report::check(retry_flips == 1, $sformatf("%s: the fault never fired", what));
     check_recovered(what, layer, count_before);
-    retry_log(what, data0);
+    pass_log(what, data0);
     sk_report::check(data0.size() >= 1 && kind_count(data0, site_low(array), array, kind)
                      == data0.size(), $sformatf(
                      "%s: %0d log entries, %0d of kind %0d from array %0d, expected all and 1 or more",
@@ -365,15 +378,15 @@
     dropped_job(2);
   endtask
 
-  // Clears the valid bit of the next item of the pass record that holds
-  // neither its pass's first cb nor its last item, at the first stage of
-  // the dense accumulate stage
-  task drop_dense(int unsigned record, longint unsigned limit, output bit done);
+  // Clears the valid bit of the next item of the pass record that is not
+  // its pass's last, and holds its first cb or not as first asks, at the
+  // first stage of the dense accumulate stage
+  task drop_dense(int unsigned record, bit first, longint unsigned limit, output bit done);
     longint unsigned begun = env.sys.cycle;
     done = 0;
     while (fault.armed && env.sys.cycle - begun < limit) begin
       @(negedge env.sys.clk);
-      if (`SK_RP_ACC.tag_valid_reg[1] === 1'b1 && `SK_RP_ACC.tag_first_reg[1] === 1'b0
+      if (`SK_RP_ACC.tag_valid_reg[1] === 1'b1 && `SK_RP_ACC.tag_first_reg[1] === first
           && `SK_RP_ACC.tag_last_reg[1] === 1'b0 && int'(`SK_RP_ACC.tag_pass_reg[1]) == record)
       begin
         `SK_RP_ACC.tag_valid_reg[1] <= 1'b0;
@@ -455,15 +468,16 @@
       begin
         bit done;
         wait_in_chunk(layer, passes[index], index, chunk, bound, done);
-        // the accumulate stage is about 25 items behind the cluster input
-        if (done && !env.sparse) env.cycles(40);
+        // the accumulate stage is about 25 cycles behind the cluster input
+        // and the sparse walkers
+        if (done) env.cycles(env.sparse ? 25 : 40);
         if (done) begin
           // the cluster checker sees an item without its write, which is
           // the fault itself; this simulator switches every assertion at
           // once, so the job is judged by its status, log and output
           $assertoff;
           if (env.sparse) drop_sparse(array, bound, done);
-          else drop_dense(index % 16, bound, done);
+          else drop_dense(index % 16, 0, bound, done);
         end
         if (done) retry_flips++;
       end
@@ -496,6 +510,78 @@
     sk_report::check(pass_rewinds == 1 && pass_repeats == 0, $sformatf(
                      "%s: %0d rewinds and %0d drain repeats, expected 1 rewind and no repeat",
                      what, pass_rewinds, pass_repeats));
+    env.check_job(layer);
+    clear_job_state();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // retry_dropped_first (DR-15)
+  // -------------------------------------------------------------------------
+  // 16x16x8 to 80, pad 1: one cb, so every accumulator word of a pass takes
+  // exactly one update, its first, written without a read, and the drain
+  // expects a count of 1. One such update is dropped (all 16 arrays in the
+  // dense build, one array in the sparse build) in a pass whose accumulator
+  // half was used two passes before, so the word left there holds a count
+  // of 1 and meets the lane relation. The dropped update must still be
+  // found and recovered: a log entry, a rewind, OK and exact output.
+  task retry_dropped_first();
+    sk_layer         layer;
+    sk_pass_t        passes      [$];
+    string           what;
+    int unsigned     index;
+    int unsigned     array;
+    int unsigned     count_before;
+    int unsigned     data0       [$];
+    longint unsigned bound;
+    bit              ended;
+
+    fault_setup();
+    env.mem.read_latency  = $urandom_range(20, 60);
+    env.mem.write_latency = $urandom_range(20, 60);
+    env.mem.set_backpressure(80, 100);
+    sk_report::note($sformatf("memory: %s", env.mem.describe()));
+
+    layer = pass_layer("dropped_first", 16, 8, 80);
+    layer_passes(layer, passes);
+    index = $urandom_range(2, 6);
+    array = $urandom_range(0, 15);
+    bound = job_bound(layer);
+    what  = env.sparse ? $sformatf("dropped first update of array %0d in pass %0d of %s", array,
+                                   index, layer.name)
+                       : $sformatf("dropped first update in pass %0d of %s", index, layer.name);
+
+    env.read(sk_reg::job_count, count_before);
+    note_suspect();
+    retry_flips = 0;
+    fault.armed = 1;
+    fork
+      watch_recovery();
+      begin
+        bit done;
+        if (env.sparse) begin
+          wait_command(index % 16, 0, bound, done);
+          if (done) env.cycles(30);
+        end else begin
+          wait_items(index % 16, 16, bound, done);
+        end
+        if (done) begin
+          $assertoff;
+          if (env.sparse) drop_sparse(array, bound, done);
+          else drop_dense(index % 16, 1, bound, done);
+        end
+        if (done) retry_flips++;
+      end
+    join_none
+    start_job(layer);
+    retry_wait(what, layer, ended);
+    $asserton;
+    if (!ended) return;
+
+    sk_report::check(retry_flips == 1, $sformatf("%s: the fault never fired", what));
+    check_recovered(what, layer, count_before);
+    pass_log(what, data0);
+    sk_report::check(data0.size() >= 1, $sformatf("%s: no log entry", what));
+    sk_report::check(pass_rewinds >= 1, $sformatf("%s: no rewind", what));
     env.check_job(layer);
     clear_job_state();
   endtask
@@ -601,7 +687,7 @@
 
     sk_report::check(retry_flips == 4, $sformatf("%s: %0d of 4 flips made", what, retry_flips));
     check_recovered(what, layer, count_before);
-    retry_log(what, data0);
+    pass_log(what, data0);
     sk_report::check(log_count(data0, array, 0) == data0.size() && data0.size() >= 4, $sformatf(
                      "%s: %0d log entries, %0d lane failures of array %0d, expected all and 4 or more",
                      what, data0.size(), log_count(data0, array, 0), array));
@@ -658,7 +744,7 @@
     env.read(sk_reg::suspect, suspect);
     sk_report::check(suspect == (suspect_valid | array), $sformatf(
                      "%s: SUSPECT 0x%08h, expected 0x%08h", what, suspect, suspect_valid | array));
-    retry_log(what, data0);
+    pass_log(what, data0);
     sk_report::check(data0.size() >= 3 && log_count(data0, array, 0) == data0.size(), $sformatf(
                      "%s: %0d log entries, %0d lane failures of array %0d, expected all and 3 or more",
                      what, data0.size(), log_count(data0, array, 0), array));
@@ -752,7 +838,7 @@
                      "%s: flips made: lane %0d, V word %0d, V write %0d", what, lane_done, v_done,
                      fill_done));
     check_recovered(what, layer, count_before);
-    retry_log(what, data0);
+    pass_log(what, data0);
     sk_report::check(pass_rewinds == 1, $sformatf("%s: %0d rewinds, expected 1", what,
                                                   pass_rewinds));
     begin
