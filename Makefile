@@ -57,7 +57,8 @@ TOP_TESTS := fault_campaign region_bounds act_refetch_deep state_flips retry_tar
              ram_double_errors retry_third_failure retry_weight_dbe retry_stages retry_stream \
              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew \
              detect_drain_addr deep_extremes thin_layers stride_limits vfill_ready_hold flip_no_hang \
-             flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe
+             flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe \
+             slow_memory_deep write_owed_stall timeout_split_write timeout_lower timeout_raise
 
 # Layer figures for information only, outside CI (make test-long)
 TOP_TESTS_LONG := rate_c256 rate_c512 rate_c2048 conv1_rate
@@ -67,7 +68,8 @@ TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign state_flip
                     regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
                     sparse_format sparse_retry sparse_reset sparse_target sparse_head_group \
                     sparse_head_repair sparse_head_stop sparse_head_deep sparse_lane_last sparse_acc_group \
-                    sparse_wrap sparse_unused_slots
+                    sparse_wrap sparse_unused_slots slow_memory_sparse write_owed_stall \
+                    timeout_split_write timeout_lower timeout_raise
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal formal-extra clean

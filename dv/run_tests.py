@@ -91,6 +91,12 @@ SEEDS = {
     "sparse_space_long": [("jellyear", 619)],
     "sparse_conv1_limits": [("enoki", 631)],
     "sparse_unused_slots": [("chickweed", 641), ("groundsel", 643)],
+    "slow_memory_deep": [("sluice", 653)],
+    "slow_memory_sparse": [("culvert", 659)],
+    "timeout_split_write": [("weir", 661), ("flume", 673)],
+    "write_owed_stall": [("millrace", 677)],
+    "timeout_lower": [("spillway", 683)],
+    "timeout_raise": [("penstock", 691)],
 }
 
 # Seeds that only make test-long runs, by test

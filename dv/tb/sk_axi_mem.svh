@@ -6,9 +6,28 @@ typedef struct {
   int unsigned     len;
   longint unsigned due;
   longint unsigned cycle;
+  longint unsigned offered;
+  longint unsigned index;
   bit [1:0]        resp;
   bit              drop;
 } sk_axi_burst_t;
+
+// One AR, AW or W handshake. A W beat carries the offer cycle of its
+// burst's address.
+typedef enum int unsigned {
+  SK_AXI_AR,
+  SK_AXI_AW,
+  SK_AXI_W
+} sk_axi_channel_t;
+
+typedef struct {
+  sk_axi_channel_t channel;
+  bit [39:0]       addr;
+  longint unsigned offered;
+  longint unsigned accepted;
+  longint unsigned burst_offered;
+  bit              first;
+} sk_axi_handshake_t;
 
 class sk_axi_mem;
   virtual sk_axi_if            vif;
@@ -23,6 +42,9 @@ class sk_axi_mem;
   int unsigned                 wready_pct                     = 100;
   int unsigned                 bvalid_pct                     = 100;
 
+  // Chance per cycle of presenting a read beat, on top of rvalid_pct
+  real                         rvalid_rate                    = 1.0;
+
   // fault hooks
   bit                          error_on;
   bit                          error_reads;
@@ -34,6 +56,11 @@ class sk_axi_mem;
   bit                          hold_awready_low;
   bit                          hold_wready_low;
 
+  // Responses of write bursts from this AW count on are held, -1 for none;
+  // no channel moves before cycle silent_until
+  longint                      hold_b_from                    = -1;
+  longint unsigned             silent_until;
+
   // traffic log
   sk_axi_burst_t               ar_log           [$];
   sk_axi_burst_t               aw_log           [$];
@@ -44,12 +71,18 @@ class sk_axi_mem;
   longint unsigned             r_beats;
   longint unsigned             b_count;
 
+  // AR, AW and W handshakes with their cycles, while log_handshakes is set
+  bit                          log_handshakes;
+  sk_axi_handshake_t           handshakes       [$];
+
   local bit            [255:0] lines[bit             [34:0]];
   local sk_axi_burst_t         read_q           [$];
   local sk_axi_burst_t         write_q          [$];
   local sk_axi_burst_t         resp_q           [$];
   local int unsigned           r_beat;
   local int unsigned           w_beat;
+  local longint unsigned       offer_since      [3];
+  local bit                    offer_open       [3];
 
   function new(virtual sk_axi_if bus);
     vif = bus;
@@ -81,11 +114,23 @@ class sk_axi_mem;
     drop_read        = -1;
     hold_awready_low = 0;
     hold_wready_low  = 0;
+    hold_b_from      = -1;
+    silent_until     = 0;
   endfunction
 
   function void clear_log();
     ar_log.delete();
     aw_log.delete();
+    handshakes.delete();
+  endfunction
+
+  // No handshake, read beat or write response for the next length cycles
+  function void silence(longint unsigned length);
+    silent_until = cycle + length;
+  endfunction
+
+  function bit silent();
+    return cycle < silent_until;
   endfunction
 
   function string describe();
@@ -157,6 +202,10 @@ class sk_axi_mem;
     return pct >= 100 || $urandom_range(0, 99) < pct;
   endfunction
 
+  local function bit chance_rate(real rate);
+    return rate >= 1.0 || real'($urandom) < rate * 4294967296.0;
+  endfunction
+
   local function bit [1:0] response(bit [39:0] addr, int unsigned len, bit is_write);
     bit [40:0] last = {1'b0, addr} + 41'((longint'(len) + 1) * 32);
     if (!error_on || (is_write ? !error_writes : !error_reads)) return 2'b00;
@@ -185,6 +234,29 @@ class sk_axi_mem;
     resp_q.delete();
     r_beat = 0;
     w_beat = 0;
+    offer_open = '{0, 0, 0};
+  endfunction
+
+  // Offer and handshake log of one address or data channel
+  local function void note_offer(sk_axi_channel_t channel, bit valid, bit ready, bit [39:0] addr,
+                                 longint unsigned burst_offered, bit first);
+    sk_axi_handshake_t entry;
+
+    if (!valid) return;
+    if (!offer_open[channel]) begin
+      offer_open[channel]  = 1;
+      offer_since[channel] = cycle;
+    end
+    if (!ready) return;
+    offer_open[channel] = 0;
+    if (!log_handshakes) return;
+    entry.channel       = channel;
+    entry.addr          = addr;
+    entry.offered       = offer_since[channel];
+    entry.accepted      = cycle;
+    entry.burst_offered = (channel == SK_AXI_W) ? burst_offered : offer_since[channel];
+    entry.first         = first;
+    handshakes.push_back(entry);
   endfunction
 
   local function void accept_w();
@@ -220,10 +292,22 @@ class sk_axi_mem;
   local function void sample ();
     sk_axi_burst_t burst;
 
+    // offers and handshakes, before the queues move
+    note_offer(SK_AXI_AR, vif.arvalid, vif.arready, vif.araddr, 0, 1);
+    note_offer(SK_AXI_AW, vif.awvalid, vif.awready, vif.awaddr, 0, 1);
+    if (write_q.size() != 0)
+      note_offer(SK_AXI_W, vif.wvalid, vif.wready, write_q[0].addr + 40'(w_beat * 32),
+                 write_q[0].offered, w_beat == 0);
+    else if (vif.awvalid && vif.awready)
+      note_offer(SK_AXI_W, vif.wvalid, vif.wready, vif.awaddr, offer_since[SK_AXI_AW], 1);
+    else note_offer(SK_AXI_W, vif.wvalid, vif.wready, 0, cycle, 1);
+
     if (vif.awvalid && vif.awready) begin
-      burst.addr  = vif.awaddr;
-      burst.len   = 32'(vif.awlen);
-      burst.cycle = cycle;
+      burst.addr    = vif.awaddr;
+      burst.len     = 32'(vif.awlen);
+      burst.cycle   = cycle;
+      burst.offered = offer_since[SK_AXI_AW];
+      burst.index   = aw_count;
       burst.resp  = response(vif.awaddr, 32'(vif.awlen), 1);
       burst.drop  = 0;
       write_q.push_back(burst);
@@ -262,16 +346,18 @@ class sk_axi_mem;
   endfunction
 
   local function void drive();
-    vif.arready <= chance(arready_pct);
-    vif.awready <= !hold_awready_low && chance(awready_pct);
-    vif.wready  <= !hold_wready_low && chance(wready_pct);
+    bit quiet = silent();
+    bit held;
+
+    vif.arready <= !quiet && chance(arready_pct);
+    vif.awready <= !quiet && !hold_awready_low && chance(awready_pct);
+    vif.wready  <= !quiet && !hold_wready_low && chance(wready_pct);
 
     // A dropped burst is never answered and blocks every later read, as IDs
     // are all 0.
     if (!(vif.rvalid && !vif.rready)) begin
-      if (read_q.size() != 0 && read_q[0].due <= cycle && !read_q[0].drop && chance(
-              rvalid_pct
-          )) begin
+      if (!quiet && read_q.size() != 0 && read_q[0].due <= cycle && !read_q[0].drop
+          && chance(rvalid_pct) && chance_rate(rvalid_rate)) begin
         bit [39:0] addr = read_q[0].addr + 40'(r_beat * 32);
         vif.rvalid <= 1'b1;
         vif.rdata  <= read_line(addr[39:5]);
@@ -284,7 +370,9 @@ class sk_axi_mem;
     end
 
     if (!(vif.bvalid && !vif.bready)) begin
-      if (resp_q.size() != 0 && resp_q[0].due <= cycle && chance(bvalid_pct)) begin
+      held = resp_q.size() != 0 && hold_b_from >= 0 && resp_q[0].index >= longint'(hold_b_from);
+      if (!quiet && !held && resp_q.size() != 0 && resp_q[0].due <= cycle && chance(bvalid_pct))
+      begin
         vif.bvalid <= 1'b1;
         vif.bresp  <= resp_q[0].resp;
       end else begin
@@ -314,5 +402,15 @@ class sk_axi_mem;
 
   function int unsigned outstanding_writes();
     return write_q.size() + resp_q.size();
+  endfunction
+
+  // Answers the manager is still owed, with an address or data VALID
+  // offered and not yet accepted
+  function int unsigned owed();
+    int unsigned count = read_q.size() + write_q.size() + resp_q.size();
+    if (vif.arvalid === 1'b1) count++;
+    if (vif.awvalid === 1'b1) count++;
+    if (vif.wvalid === 1'b1 && write_q.size() == 0) count++;
+    return count;
   endfunction
 endclass

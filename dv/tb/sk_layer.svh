@@ -56,6 +56,9 @@ class sk_layer;
   bit              [39:0] wt_addr;
   bit              [39:0] par_addr;
 
+  // Byte offset of the output base within its 4 KB page, or -1 for any
+  int                     out_page_offset    = -1;
+
   // payloads
   byte unsigned           in_t           [];
   byte unsigned           wt             [];
@@ -408,7 +411,8 @@ class sk_layer;
   // -------------------------------------------------------------------------
   function void place(sk_mem_map map);
     in_addr  = map.alloc(in_span, 1);
-    out_addr = map.alloc(out_span, 1);
+    if (out_page_offset < 0) out_addr = map.alloc(out_span, 1);
+    else out_addr = map.alloc(out_span + 40'(out_page_offset), 4096) + 40'(out_page_offset);
     wt_addr  = map.alloc(longint'(wt.size()), 32);
     par_addr = map.alloc(longint'(par.size()), 32);
   endfunction

@@ -37,6 +37,7 @@ class sk_tests;
         if (!found) state_tests(name, found);
         if (!found) sparse_tests(name, found);
         if (!found) spad_tests(name, found);
+        if (!found) bus_tests(name, found);
         if (!found) sk_tests_mut::run(this, name, found);
         if (!found) sk_campaign::dispatch(env, name, found);
         if (!found) sk_tests_layers::dispatch(this, name, found);
@@ -54,6 +55,7 @@ class sk_tests;
   `include "sk_tests_state.svh"
   `include "sk_tests_sparse.svh"
   `include "sk_tests_spad.svh"
+  `include "sk_tests_bus.svh"
 
   // -------------------------------------------------------------------------
   // Shared steps
