@@ -493,6 +493,43 @@ conv1_campaign                         300 single-bit flips during random 1x1 jo
                                        the classes and rules of section 2.5, at
                                        least 99% corrected, detected or harmless
                                        (DR-6)
+slow_memory_deep                       8x8x2,048 to 8, pad 1, TIMEOUT 0xFFFFFFFF, a
+                                       memory that takes every address at once and
+                                       presents each read beat with a chance of
+                                       0.045 per cycle: OK, exact, every byte
+                                       written once, an empty log, CORR_COUNT 0 and
+                                       no suspect
+timeout_split_write                    Four jobs of a 1x1 12x10x18 to 59 layer with
+                                       its packed output at page offset 0xAE6,
+                                       TIMEOUT 150, write responses held after the
+                                       third burst and released 20 cycles after the
+                                       status: TIMEOUT, no address of the job
+                                       offered after the status, BUS_BUSY read set
+                                       while any answer is owed, written bytes
+                                       exact and once, an empty log; then a clean
+                                       job. Also in the sparse build's list
+write_owed_stall                       3x3 12x12x8 to 48, pad 1, TIMEOUT
+                                       0xFFFFFFFF, the memory silent for 140,000
+                                       cycles once 4 write bursts are issued with a
+                                       response owed: the job waits and ends OK and
+                                       exact, and a second job submitted at its
+                                       status offers no address while the first is
+                                       owed an answer and ends OK and exact. Nothing
+                                       of the first job follows its status and
+                                       BUS_BUSY covers every answer owed, whatever
+                                       its result. Also in the sparse build's list
+timeout_lower                          3x3 8x8x16 to 16, pad 1, TIMEOUT 100,000, the
+                                       memory silent from the first data read,
+                                       TIMEOUT lowered to 10 after 64 cycles of the
+                                       stall: TIMEOUT within 16 cycles of the write,
+                                       BUS_BUSY until the memory answers, nothing
+                                       of the job after the status, then a clean
+                                       job. Also in the sparse build's list
+timeout_raise                          As timeout_lower with TIMEOUT 3,000 raised to
+                                       100,000 after 60 cycles of the stall: no
+                                       TIMEOUT before 100,000 cycles without
+                                       progress, one within 64 cycles after. Also
+                                       in the sparse build's list
 =====================================  ===============================================
 
 The tiles of a 1x1 layer are 4x4 output pixels (unit specification, section
@@ -512,6 +549,18 @@ memory latencies come from plusargs (``+H= +W= +C= +K= +PAD= +OP= +RLAT=
 +WLAT=``, and ``+BP=1`` for backpressure). ``+OP=2`` runs a 1x1 layer. It checks the output against the model and
 prints the job and busy cycles. It is a measuring aid and is not part of
 ``make test``.
+
+For the bus tests the memory model can present read beats with a chance per
+cycle, fall silent on every channel for a number of cycles, hold the write
+responses of every burst from a given one on, and log every AR, AW and W
+handshake with the cycle in which its VALID was first offered and the cycle
+in which it was accepted. A job's status is taken as seen in the cycle in
+which irq is first high. An address of the job offered after that cycle fails,
+as does a W beat after it whose burst address was offered after it. An
+address offered before the status may still be accepted later, as AXI4
+requires. STATUS is then read every few cycles, and a read that finds BUS_BUSY
+clear while the memory still owes an answer, or sees an address or data VALID
+not yet accepted, fails.
 
 2.4 Mutants
 -----------
@@ -1366,6 +1415,13 @@ sparse_unused_slots                    An 8x8x64 to 8 job fills every V word, th
                                        of slots 1 to 3 and a one-tile 4x4x64 to 8
                                        job, pad 0: OK, exact, no log entry, CORR_COUNT
                                        0 (section 2.4)
+slow_memory_sparse                     8x8x64 to 64, pad 1, 410 of 1,024 blocks
+                                       stored, TIMEOUT 0xFFFFFFFF, the memory of
+                                       slow_memory_deep, then a fast memory silent
+                                       for 20,000 cycles from the first weight
+                                       address: OK, exact, an empty log, CORR_COUNT
+                                       0, and each weight byte read once (no
+                                       k-group reload)
 =====================================  ===============================================
 
 The dense figure of sparse_target is the job cycle count that dense_target

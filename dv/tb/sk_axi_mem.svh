@@ -203,7 +203,7 @@ class sk_axi_mem;
   endfunction
 
   local function bit chance_rate(real rate);
-    return rate >= 1.0 || real'($urandom) < rate * 4294967296.0;
+    return rate >= 1.0 || real'($urandom_range(0, 999_999)) < rate * 1_000_000.0;
   endfunction
 
   local function bit [1:0] response(bit [39:0] addr, int unsigned len, bit is_write);
