@@ -326,7 +326,8 @@ class sk_axi_mem;
       burst.addr  = vif.araddr;
       burst.len   = 32'(vif.arlen);
       burst.cycle = cycle;
-      burst.due   = cycle + 64'(read_latency);
+      burst.due     = cycle + 64'(read_latency);
+      burst.offered = offer_since[SK_AXI_AR];
       burst.resp  = response(vif.araddr, 32'(vif.arlen), 0);
       burst.drop  = drop_read >= 0 && ar_count == longint'(drop_read);
       read_q.push_back(burst);
@@ -404,13 +405,20 @@ class sk_axi_mem;
     return write_q.size() + resp_q.size();
   endfunction
 
-  // Answers the manager is still owed, with an address or data VALID
-  // offered and not yet accepted
-  function int unsigned owed();
-    int unsigned count = read_q.size() + write_q.size() + resp_q.size();
-    if (vif.arvalid === 1'b1) count++;
-    if (vif.awvalid === 1'b1) count++;
-    if (vif.wvalid === 1'b1 && write_q.size() == 0) count++;
+  // Answers the manager is still owed for addresses offered up to cycle
+  // last, with an address or data VALID offered and not yet accepted
+  function int unsigned owed(longint unsigned last = 64'hffff_ffff_ffff_ffff);
+    int unsigned count = 0;
+    foreach (read_q[i]) if (read_q[i].offered <= last) count++;
+    foreach (write_q[i]) if (write_q[i].offered <= last) count++;
+    foreach (resp_q[i]) if (resp_q[i].offered <= last) count++;
+    if (vif.arvalid === 1'b1 && offered_by(SK_AXI_AR, last)) count++;
+    if (vif.awvalid === 1'b1 && offered_by(SK_AXI_AW, last)) count++;
+    if (vif.wvalid === 1'b1 && write_q.size() == 0 && offered_by(SK_AXI_W, last)) count++;
     return count;
+  endfunction
+
+  local function bit offered_by(sk_axi_channel_t channel, longint unsigned last);
+    return (offer_open[channel] ? offer_since[channel] : cycle) <= last;
   endfunction
 endclass

@@ -74,24 +74,26 @@
   endfunction
 
   // Sets bus_owed_end to the first memory cycle from now on in which the
-  // memory owes no answer
-  task bus_watch_owed(longint unsigned limit);
+  // memory owes no answer to an address offered up to the status
+  task bus_watch_owed(longint unsigned status_cycle, longint unsigned limit);
     bus_owed_done = 0;
     fork
       begin
         longint unsigned begun;
         begun = env.mem.cycle;
-        while (env.mem.owed() != 0 && env.mem.cycle - begun < limit) @(posedge env.sys.clk);
+        while (env.mem.owed(status_cycle) != 0 && env.mem.cycle - begun < limit)
+          @(posedge env.sys.clk);
         bus_owed_end  = env.mem.cycle;
-        bus_owed_done = env.mem.owed() == 0;
+        bus_owed_done = env.mem.owed(status_cycle) == 0;
       end
     join_none
   endtask
 
   // Reads STATUS until BUS_BUSY clears. Every read that finds it clear while
-  // the memory still owes an answer fails, so BUS_BUSY must cover the
-  // answers owed from the status on.
-  task bus_busy_follow(string what, longint unsigned limit, output bit cleared);
+  // the memory still owes an answer to an address offered up to the status
+  // fails, so BUS_BUSY must cover the answers owed from the status on.
+  task bus_busy_follow(string what, longint unsigned status_cycle, longint unsigned limit,
+                       output bit cleared);
     longint unsigned begun = env.sys.cycle;
     int unsigned     value;
     int unsigned     owed;
@@ -100,7 +102,7 @@
     cleared = 0;
     while (env.sys.cycle - begun < limit) begin
       env.read(sk_reg::status, value);
-      owed = env.mem.owed();
+      owed = env.mem.owed(status_cycle);
       if ((value & status_bus_busy) == 0) begin
         sk_report::check(owed == 0, $sformatf(
                          "%s: STATUS 0x%08h with BUS_BUSY clear while %0d answers are owed",
@@ -347,7 +349,7 @@
       wait_end(what, job_bound(layer), ended);
       if (!ended) return;
       status_cycle = env.mem.cycle;
-      bus_watch_owed(50_000);
+      bus_watch_owed(status_cycle, 50_000);
       fork
         begin
           while (env.mem.cycle < status_cycle + 20) @(posedge env.sys.clk);
@@ -355,7 +357,7 @@
         end
       join_none
 
-      bus_busy_follow(what, 50_000, cleared);
+      bus_busy_follow(what, status_cycle, 50_000, cleared);
       if (!cleared) return;
       env.cycles(500);
       sk_report::check(bus_owed_done, $sformatf("%s: answers still owed", what));
@@ -385,18 +387,27 @@
   // of the job have been issued with a response outstanding, the memory
   // falls silent for 140,000 cycles, past the job progress bound of 131,072
   // cycles. A bus wait is left to TIMEOUT (Interface Specification, section
-  // 6.4), so the job must wait for the memory and end OK and exact. A second
-  // job is submitted as soon as the first one's status is seen. Whatever the
-  // first job's result, nothing of it may follow its status, BUS_BUSY must
-  // cover every answer still owed, and the second job must offer no address
-  // before those answers have come; it must end OK and exact.
+  // 6.4), so in the first case the job waits for the memory and ends OK and
+  // exact. In the second case ABORT is written once the memory is silent,
+  // and the stop waits for the answers owed and ends ABORTED. Neither result
+  // may be set while the job is owed an answer (section 6.1). A second job
+  // is submitted as soon as the first one's status is seen. Nothing of the
+  // first job may follow its status, BUS_BUSY must cover any answer still
+  // owed, the second job must offer no address before those answers have
+  // come, and it must end OK and exact.
   task write_owed_stall();
+    for (int round = 0; round < 2; round++) write_owed_case(round == 1);
+  endtask
+
+  task write_owed_case(bit abort_in_stall);
+    string           what;
     sk_sparse_layer  first;
     sk_sparse_layer  second;
     int unsigned     count_before;
     int unsigned     value;
     int unsigned     owed;
     int unsigned     result;
+    int unsigned     expected;
     int unsigned     data0        [$];
     int unsigned     data1        [$];
     longint unsigned aw_base;
@@ -405,6 +416,8 @@
     bit              ended;
     bit              cleared;
 
+    what     = abort_in_stall ? "owed_abort" : "owed_wait";
+    expected = abort_in_stall ? res_aborted : sk_reg::result_ok;
     fault_setup();
     env.mem.read_latency  = 20;
     env.mem.write_latency = 20;
@@ -413,8 +426,8 @@
     env.write(sk_reg::timeout, BusTimeoutMax);
     sk_report::note($sformatf("memory: %s", env.mem.describe()));
 
-    first  = bus_layer("owed_first", 1, 12, 12, 8, 48);
-    second = bus_layer("owed_second", 1, 12, 12, 8, 48);
+    first  = bus_layer({what, "_first"}, 1, 12, 12, 8, 48);
+    second = bus_layer({what, "_second"}, 1, 12, 12, 8, 48);
     env.read(sk_reg::job_count, count_before);
     aw_base         = env.mem.aw_count;
     bus_silent_from = 0;
@@ -429,47 +442,54 @@
       end
     join_none
     start_job(first);
+    if (abort_in_stall) begin
+      while (bus_silent_from == 0 && env.sys.cycle - job_begun < 100_000) env.cycles(1);
+      env.cycles(16);
+      env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_abort);
+    end
     wait_end(first.name, 400_000, ended);
     if (!ended) return;
     status_cycle = env.mem.cycle;
-    bus_watch_owed(300_000);
+    bus_watch_owed(status_cycle, 300_000);
 
     // the first job's status, then the second job at once
     env.read(sk_reg::status, value);
-    owed   = env.mem.owed();
+    owed   = env.mem.owed(status_cycle);
     result = sk_reg::result_of(value);
-    sk_report::note($sformatf("owed_first: STATUS 0x%08h (%s) in cycle %0d, %0d answers owed",
+    sk_report::note($sformatf("%s: STATUS 0x%08h (%s) in cycle %0d, %0d answers owed", first.name,
                               value, result_name(result), status_cycle, owed));
     sk_report::check(owed == 0 || (value & status_bus_busy) != 0, $sformatf(
-                     "owed_first: BUS_BUSY clear at the status with %0d answers owed", owed));
+                     "%s: BUS_BUSY clear at the status with %0d answers owed", first.name, owed));
     sk_report::check(bus_silent_from != 0 && status_cycle > bus_silent_from, $sformatf(
-                     "owed_first: status in cycle %0d, before the silent period", status_cycle));
-    sk_report::check(result == sk_reg::result_ok, $sformatf(
-                     "owed_first: result %s, expected OK after the memory answers",
-                     result_name(result)));
+                     "%s: status in cycle %0d, before the silent period", first.name, status_cycle));
+    sk_report::check(result == expected, $sformatf(
+                     "%s: result %s, expected %s once the memory answers", first.name,
+                     result_name(result), result_name(expected)));
+    sk_report::check(result == res_timeout || owed == 0, $sformatf(
+                     "%s: status %s set with %0d answers owed", first.name, result_name(result),
+                     owed));
     env.write(sk_reg::irq_status, sk_reg::irq_done | sk_reg::irq_error);
     env.ring_push(second);
     env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
-    bus_busy_follow("owed_first", 300_000, cleared);
+    bus_busy_follow(first.name, status_cycle, 300_000, cleared);
     if (!cleared) return;
     wait_end(second.name, 300_000, ended);
     if (!ended) return;
 
     // the first job
     if (result == sk_reg::result_ok) env.check_job(first);
-    else bus_check_written("owed_first", first);
-    sk_report::check(bus_owed_done, "owed_first: answers still owed");
-    bus_check_after("owed_first", first, status_cycle);
-    bus_check_held("owed_second", status_cycle, bus_owed_end);
+    else bus_check_written(first.name, first);
+    sk_report::check(bus_owed_done, $sformatf("%s: answers still owed", first.name));
+    bus_check_after(first.name, first, status_cycle);
+    bus_check_held(second.name, status_cycle, bus_owed_end);
 
     // the second job
     check_end(second.name, sk_reg::result_ok, 0, count_before + 1);
     env.check_job(second);
     read_log(data0, data1, overflow);
-    foreach (data0[i])
-      sk_report::note($sformatf("write_owed_stall: log %s", log_entry(data0[i], data1[i])));
+    foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
     sk_report::check(data0.size() == 0, $sformatf(
-                     "write_owed_stall: %0d error log entries, expected none", data0.size()));
+                     "%s: %0d error log entries, expected none", what, data0.size()));
     clear_job_state();
   endtask
 
@@ -563,7 +583,7 @@
 
     // the memory answers again
     env.mem.silent_until = 0;
-    bus_busy_follow(what, 20_000, cleared);
+    bus_busy_follow(what, status_cycle, 20_000, cleared);
     if (!cleared) return;
     env.cycles(200);
     bus_check_after(what, layer, status_cycle);
