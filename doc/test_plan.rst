@@ -512,12 +512,15 @@ write_owed_stall                       3x3 12x12x8 to 48, pad 1, TIMEOUT
                                        0xFFFFFFFF, the memory silent for 140,000
                                        cycles once 4 write bursts are issued with a
                                        response owed: the job waits and ends OK and
-                                       exact, and a second job submitted at its
-                                       status offers no address while the first is
-                                       owed an answer and ends OK and exact. Nothing
-                                       of the first job follows its status and
-                                       BUS_BUSY covers every answer owed, whatever
-                                       its result. Also in the sparse build's list
+                                       exact. Then the same with ABORT written in
+                                       the silence: ABORTED once the memory has
+                                       answered, written bytes exact and once. In
+                                       both a second job submitted at the status
+                                       offers no address while the first is owed an
+                                       answer and ends OK and exact, nothing of the
+                                       first job follows its status, and BUS_BUSY
+                                       covers every answer owed. Also in the sparse
+                                       build's list
 timeout_lower                          3x3 8x8x16 to 16, pad 1, TIMEOUT 100,000, the
                                        memory silent from the first data read,
                                        TIMEOUT lowered to 10 after 64 cycles of the
