@@ -57,8 +57,7 @@
     void'(layer.mark());
     void'(layer.pack());
     env.load(layer);
-    sk_report::note($sformatf("%s, %0d of %0d blocks stored", layer.describe(), stored,
-                              places.size()));
+    sk_report::note(layer.describe());
     return layer;
   endfunction
 
@@ -192,7 +191,8 @@
 
     check_end(what, sk_reg::result_ok, 0, count_before);
     read_log(data0, data1, overflow);
-    foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
+    foreach (data0[i])
+      sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
     sk_report::check(data0.size() == 0 && !overflow, $sformatf(
                      "%s: %0d error log entries, expected none", what, data0.size()));
     env.read(sk_reg::corr_count, value);
@@ -295,8 +295,8 @@
       wait_end(what, 500_000, ended);
       if (!ended) return;
       if (round == 1)
-        sk_report::check(bus_silent_from != 0 && job_end_cycle > bus_silent_from + 20_000, $sformatf(
-                         "%s: the silent period did not fall in the job", what));
+        sk_report::check(bus_silent_from != 0 && job_end_cycle > bus_silent_from + 20_000,
+                         $sformatf("%s: the silent period did not fall in the job", what));
       env.read(sk_reg::job_cycles, job_cycles);
       wt_bytes = weight_bytes_read(layer, 0, layer.wt.size());
       $display("MEASURE slow_memory_sparse %s: job cycles %0d, %0d of %0d weight bytes read",
@@ -461,7 +461,8 @@
     sk_report::check(owed == 0 || (value & status_bus_busy) != 0, $sformatf(
                      "%s: BUS_BUSY clear at the status with %0d answers owed", first.name, owed));
     sk_report::check(bus_silent_from != 0 && status_cycle > bus_silent_from, $sformatf(
-                     "%s: status in cycle %0d, before the silent period", first.name, status_cycle));
+                     "%s: status in cycle %0d, before the silent period", first.name,
+                     status_cycle));
     sk_report::check(result == expected, $sformatf(
                      "%s: result %s, expected %s once the memory answers", first.name,
                      result_name(result), result_name(expected)));
@@ -487,7 +488,8 @@
     check_end(second.name, sk_reg::result_ok, 0, count_before + 1);
     env.check_job(second);
     read_log(data0, data1, overflow);
-    foreach (data0[i]) sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
+    foreach (data0[i])
+      sk_report::note($sformatf("%s: log %s", what, log_entry(data0[i], data1[i])));
     sk_report::check(data0.size() == 0, $sformatf(
                      "%s: %0d error log entries, expected none", what, data0.size()));
     clear_job_state();
