@@ -50,7 +50,8 @@ COV_DIR    := $(BUILD)/coverage
 
 # Top-level tests: name and seed; seeds have readable names in dv/tb. The
 # longest runs come first, so that the parallel runs end together.
-TOP_TESTS := fault_campaign region_bounds act_refetch_deep state_flips retry_target deep_channels \
+TOP_TESTS := fault_campaign slow_memory_deep region_bounds act_refetch_deep state_flips retry_target \
+             write_owed_stall timeout_raise deep_channels \
              conv1_campaign wide_random dim_limits conv1_retry regs_reset desc_errors dense_random \
              dense_target reset_mid act_fill_rate ring_wrap irq_status error_log queue_meet \
              header_sync bus_errors timeouts abort_reads edge_shapes no_hang fault_last_tile \
@@ -58,18 +59,20 @@ TOP_TESTS := fault_campaign region_bounds act_refetch_deep state_flips retry_tar
              retry_chunks retry_dropped_update retry_dropped_first retry_bound \
              detect_xform_addr detect_acc_tag detect_decoded detect_fill_overlap detect_swap_skew \
              detect_drain_addr deep_extremes thin_layers stride_limits vfill_ready_hold flip_no_hang \
-             flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe
+             flip_completion conv1_random conv1_clean conv1_limits sparse_wfmt spad_two_dbe \
+             timeout_split_write timeout_lower
 
 # Layer figures for information only, outside CI (make test-long)
 TOP_TESTS_LONG := rate_c256 rate_c512 rate_c2048 conv1_rate
 
 # Top-level tests of the sparse build
-TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign state_flips sparse_conv1_limits \
+TOP_TESTS_SPARSE := sparse_space sparse_recovery_cost sparse_campaign write_owed_stall state_flips \
+                    timeout_raise sparse_conv1_limits \
                     regs_reset desc_errors sparse_wfmt sparse_random sparse_dense_equal sparse_conv1 \
                     sparse_format sparse_retry sparse_reset sparse_target sparse_head_group \
                     sparse_head_repair sparse_head_stop sparse_head_deep sparse_lane_last sparse_acc_group \
                     sparse_wrap sparse_unused_slots retry_chunks retry_dropped_update \
-                    retry_dropped_first retry_bound
+                    retry_dropped_first retry_bound slow_memory_sparse timeout_split_write timeout_lower
 
 .PHONY: all lint elab test test-unit test-model test-top test-top-dense test-top-sparse test-long \
         coverage formal formal-extra clean
