@@ -302,16 +302,18 @@ module sk_dma (
   wire wr_err_valid;
   wire [1:0] wr_err_resp;
   wire [SK_ADDR_W-1:0] wr_err_addr;
+  wire rd_job_busy;
   wire rd_idle;
 
   // =========================================================================
-  // Timeout
+  // Timeout and job end
   // =========================================================================
   reg [4:0] rd_out_reg;
   reg [3:0] wr_out_reg;
-  reg [31:0] remain_reg;
+  reg [31:0] stall_reg;
   reg timed_out_reg;
   reg timeout_reg;
+  reg ended_reg;
 
   wire ar_hs = arvalid && m_axi_arready;
   wire r_hs = m_axi_rvalid && rready;
@@ -320,12 +322,22 @@ module sk_dma (
   wire b_hs = m_axi_bvalid && bready;
   wire progress = ar_hs || r_hs || aw_hs || w_hs || b_hs;
   wire active = rd_out_reg != 5'd0 || wr_out_reg != 4'd0 || arvalid || awvalid || wvalid;
-  wire expire = active && !progress && !timed_out_reg && remain_reg[31:1] == 31'd0;
 
-  // Expiry abandons every client in the same cycle, so nothing new is issued
+  // stall_reg counts the cycles of the present stall, this one included, and
+  // is compared with TIMEOUT of this cycle, so a new value acts at once
+  wire expire = active && !progress && !timed_out_reg && stall_reg >= timeout_cycles;
+
+  // Answers that a job ended by the units' clear still owes. Descriptor
+  // reads are left out, because they belong to the next job.
+  wire job_owed = rd_job_busy || wr_out_reg != 4'd0 || awvalid || wvalid;
+  wire ended = ended_reg || (unit_clear && job_owed);
+
+  // A timeout or the end of the job abandons every client in the same
+  // cycle, so nothing new is issued for it
   wire abandon_all = timed_out_reg || expire;
-  wire abandon_rd = dma_stop || unit_clear || abandon_all;
-  wire abandon_wr = unit_clear || abandon_all;
+  wire abandon_job = abandon_all || unit_clear || ended_reg;
+  wire abandon_rd = dma_stop || abandon_job;
+  wire abandon_wr = abandon_job;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -333,17 +345,19 @@ module sk_dma (
       wr_out_reg    <= 4'd0;
       timed_out_reg <= 1'b0;
       timeout_reg   <= 1'b0;
+      ended_reg     <= 1'b0;
     end else begin
       rd_out_reg <= rd_out_reg + {4'd0, ar_hs} - {4'd0, r_hs && m_axi_rlast && rd_out_reg != 5'd0};
       wr_out_reg <= wr_out_reg + {3'd0, aw_hs} - {3'd0, b_hs && wr_out_reg != 4'd0};
       timed_out_reg <= expire || (timed_out_reg && active);
       timeout_reg <= expire;
+      ended_reg <= ended && job_owed;
     end
   end
 
   always @(posedge clk) begin
-    if (rst || !active || progress) remain_reg <= timeout_cycles;
-    else if (remain_reg != 32'd0) remain_reg <= remain_reg - 32'd1;
+    if (rst || !active || progress) stall_reg <= 32'd1;
+    else if (stall_reg != 32'hffff_ffff) stall_reg <= stall_reg + 32'd1;
   end
 
   // =========================================================================
@@ -396,6 +410,7 @@ module sk_dma (
       .rd_err_valid  (rd_err_valid),
       .rd_err_resp   (rd_err_resp),
       .rd_err_addr   (rd_err_addr),
+      .rd_job_busy   (rd_job_busy),
       .rd_idle       (rd_idle)
   );
 
@@ -642,7 +657,7 @@ module sk_dma (
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
-  assign bus_busy      = timed_out_reg;
+  assign bus_busy      = timed_out_reg || ended;
   assign bus_timeout   = timeout_reg;
   assign dma_idle      = idle_reg;
   assign bus_wait      = bus_wait_reg;

@@ -48,6 +48,7 @@ module sk_dma_rd (
     rd_err_valid,
     rd_err_resp,
     rd_err_addr,
+    rd_job_busy,
     rd_idle
 );
 
@@ -110,6 +111,7 @@ module sk_dma_rd (
   output wire rd_err_valid;
   output wire [1:0] rd_err_resp;
   output wire [SK_ADDR_W-1:0] rd_err_addr;
+  output wire rd_job_busy;
   output wire rd_idle;
 
   // =========================================================================
@@ -421,6 +423,7 @@ module sk_dma_rd (
   assign rd_err_valid   = rd_err_valid_reg;
   assign rd_err_resp    = rd_err_resp_reg;
   assign rd_err_addr    = rd_err_addr_reg;
+  assign rd_job_busy    = act_cnt_reg != 5'd0 || wt_cnt_reg != 5'd0 || sd_cnt_reg != 5'd0;
   assign rd_idle        = q_empty && r_empty && !arvalid_reg && !desc_ar_reg && !desc_wait_reg;
 
 endmodule

@@ -121,7 +121,8 @@ module sk_dma_wr_bus (
   // A beat is loaded at the earliest in the cycle its burst address is accepted.
   wire [1:0] addr_done = aw_done_reg + {1'b0, aw_hs};
   wire beat_second = w_sent_reg >= first_reg;
-  wire [1:0] w_limit = (abandon && aw_sent_reg != bursts) ? first_reg : beats_reg;
+  wire [1:0] w_owed = (aw_sent_reg == 2'd0) ? 2'd0 : (aw_sent_reg != bursts) ? first_reg : beats_reg;
+  wire [1:0] w_limit = abandon ? w_owed : beats_reg;
   wire w_free = !wvalid_reg || m_axi_wready;
   wire w_load = valid_reg && w_sent_reg != w_limit && w_free && addr_done > {1'b0, beat_second};
   wire w_end = w_sent_reg == first_reg - 2'd1 || w_sent_reg == beats_reg - 2'd1;
@@ -131,8 +132,9 @@ module sk_dma_wr_bus (
   wire [4*SK_AXI_DW-1:0] padded = {{SK_AXI_DW{1'b0}}, data_reg, {SK_AXI_DW{1'b0}}};
   wire [6:0] beat_shift = {w_sent_reg + 2'd1, 5'd0} - {2'd0, addr_reg[4:0]};
 
-  // A piece whose address was never offered is dropped after a timeout
-  wire cut = valid_reg && abandon && aw_sent_reg == 2'd0 && !awvalid_reg;
+  // Under abandon a piece is dropped once the beats of every burst address
+  // it has offered are loaded, and its other burst is never offered
+  wire cut = valid_reg && abandon && w_sent_reg == w_limit;
   wire finish = (w_load && w_sent_reg == w_limit - 2'd1) || cut;
 
   assign piece_ready = (!valid_reg || finish) && !abandon;

@@ -27,7 +27,7 @@ module sk_dma_chk (
     m_axi_rvalid,
     m_axi_rready,
     abandon_rd,
-    abandon_all,
+    abandon_wr,
     act_req_valid,
     act_req_ready,
     act_req_addr,
@@ -47,7 +47,10 @@ module sk_dma_chk (
     piece_last,
     unit_clear,
     wo_ready,
-    wo_read_done
+    wo_read_done,
+    wo_retired,
+    wr_err_valid,
+    bus_busy
 );
 
   `include "sk_defs.vh"
@@ -77,7 +80,7 @@ module sk_dma_chk (
   input logic m_axi_rvalid;
   input logic m_axi_rready;
   input logic abandon_rd;
-  input logic abandon_all;
+  input logic abandon_wr;
   input logic act_req_valid;
   input logic act_req_ready;
   input logic [SK_ADDR_W-1:0] act_req_addr;
@@ -98,6 +101,9 @@ module sk_dma_chk (
   input logic unit_clear;
   input logic wo_ready;
   input logic wo_read_done;
+  input logic wo_retired;
+  input logic wr_err_valid;
+  input logic bus_busy;
 
   // =========================================================================
   // Outstanding transactions, counted on the bus
@@ -209,7 +215,7 @@ module sk_dma_chk (
       w_wait     <= m_axi_wvalid && !m_axi_wready;
       act_wait   <= act_req_valid && !act_req_ready && !abandon_rd;
       wt_wait    <= wt_req_valid && !wt_req_ready && !abandon_rd;
-      piece_wait <= piece_valid && !piece_ready && !abandon_all;
+      piece_wait <= piece_valid && !piece_ready && !abandon_wr;
     end
     ar_held    <= ar_payload;
     aw_held    <= aw_payload;
@@ -238,7 +244,7 @@ module sk_dma_chk (
       !wt_wait || abandon_rd || (wt_req_valid && wt_payload == wt_held));
   a_piece_hold :
   assert property (@(posedge clk) disable iff (rst)
-      !piece_wait || abandon_all || (piece_valid && piece_payload == piece_held));
+      !piece_wait || abandon_wr || (piece_valid && piece_payload == piece_held));
 
   // =========================================================================
   // Write data beats per burst, after the burst address
@@ -280,6 +286,25 @@ module sk_dma_chk (
   a_clear_write :
   assert property (@(posedge clk) disable iff (rst)
       unit_clear |=> !wo_ready && !wo_read_done);
+
+  // =========================================================================
+  // Ended job
+  // =========================================================================
+  // While BUS_BUSY is set no address is offered anew, and no write response
+  // is reported. When it clears, nothing is outstanding on the bus.
+  a_busy_no_ar :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axi_arvalid && !ar_wait |-> !$past(bus_busy));
+  a_busy_no_aw :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axi_awvalid && !aw_wait |-> !$past(bus_busy) && !$past(unit_clear));
+  a_busy_no_report :
+  assert property (@(posedge clk) disable iff (rst)
+      $past(bus_busy) |-> !wo_retired && !wr_err_valid);
+  a_busy_end :
+  assert property (@(posedge clk) disable iff (rst)
+      $past(bus_busy) && !bus_busy |->
+        rd_out == 6'd0 && wr_out == 5'd0 && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
 endmodule
 
