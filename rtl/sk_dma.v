@@ -553,7 +553,7 @@ module sk_dma (
   sk_dma_wr_bus u_wr_bus (
       .clk          (clk),
       .rst          (rst),
-      .abandon      (abandon_all),
+      .abandon      (abandon_wr),
       .piece_valid  (piece_valid),
       .piece_ready  (piece_ready),
       .piece_addr   (piece_addr),

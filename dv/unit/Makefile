@@ -110,6 +110,9 @@ out:
 	$(call run_unit,$(BUILD)/out_sparse/Vtb_out +verilator+rand+reset+2 +verilator+seed+$(SEED_PINE) +seed=$(SEED_PINE),$(BUILD)/out_sparse/pine)
 	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_dma_wr -Mdir $(BUILD)/dma_wr -f dv/unit/out/tb_dma_wr.f
 	$(call run_unit,$(BUILD)/dma_wr/Vtb_dma_wr +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/dma_wr/oak)
+	cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_dma_bus -Mdir $(BUILD)/dma_bus -f dv/unit/out/tb_dma_bus.f
+	$(call run_unit,$(BUILD)/dma_bus/Vtb_dma_bus +verilator+rand+reset+2 +seed=$(SEED_OAK),$(BUILD)/dma_bus/oak)
+	$(call run_unit,$(BUILD)/dma_bus/Vtb_dma_bus +verilator+rand+reset+2 +seed=$(SEED_PINE),$(BUILD)/dma_bus/pine)
 
 seq:
 	mkdir -p $(BUILD) && cd $(ROOT) && $(VERILATE) $(VL_FLAGS) $(PIN_CHECK) --top-module tb_seq -Mdir $(BUILD)/seq \

@@ -260,6 +260,7 @@ module tb_sparse_dec #(
       wire wo_read_done;
       wire wo_retired;
       wire dma_idle;
+      wire bus_wait;
       wire bus_err_valid;
       wire [1:0] bus_err_resp;
       wire [SK_ADDR_W-1:0] bus_err_addr;
@@ -378,6 +379,7 @@ module tb_sparse_dec #(
           .dma_stop      (flush),
           .unit_clear    (1'b0),
           .dma_idle      (dma_idle),
+          .bus_wait      (bus_wait),
           .bus_err_valid (bus_err_valid),
           .bus_err_resp  (bus_err_resp),
           .bus_err_addr  (bus_err_addr),
