@@ -192,7 +192,7 @@ CTRL           1        ABORT (WO). Writing 1 stops the job in progress
 CTRL           2        RESTART (WO). Writing 1 clears HALTED
 STATUS         0        BUSY. A job is in progress (from descriptor fetch to status)
 STATUS         1        HALTED. The last job failed; no job is taken until RESTART
-STATUS         2        BUS_BUSY. Transactions of a timed-out job are still unanswered
+STATUS         2        BUS_BUSY. Transactions of an ended job are still unanswered
 STATUS         15:8     LAST_RESULT. Status code of the last job (section 6)
 IRQ_STATUS     0        DONE. A job with IRQ_ON_DONE ended successfully
 IRQ_STATUS     1        ERROR. A job failed
@@ -524,8 +524,9 @@ dense build rejects WFMT 1 with BAD_FORMAT (descriptor check 2).
 A job ends with a status code. The code goes to STATUS.LAST_RESULT, HEAD
 advances, JOB_COUNT increments and, for a failure, HALTED and IRQ_STATUS.ERROR
 are set. For success IRQ_STATUS.DONE is set when the descriptor has
-IRQ_ON_DONE. Before the status is set every write of the job has been answered
-(except after a timeout), so software can read the outputs on the interrupt.
+IRQ_ON_DONE. Before the status is set every write of the job has been answered,
+so software can read the outputs on the interrupt, except when a timeout or the
+stop bound of section 6.4 ends the job.
 
 6.2 Status codes
 ----------------
@@ -619,12 +620,18 @@ the next job starts from the same state as after a reset, apart from the
 registers.
 
 A timeout ends the job at once, also during the descriptor fetch, which then
-ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.
-STATUS.BUS_BUSY stays set until every outstanding transaction, including an
-address or data VALID offered and not yet accepted, has been answered or the
-block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in
+ends with TIMEOUT rather than DESC_BUS_ERROR. TIMEOUT counts the cycles in
 which a transaction is outstanding or a VALID is offered and no handshake, read
-beat or write response occurs on the AXI4 manager.
+beat or write response occurs on the AXI4 manager. The count is compared in
+every cycle with the TIMEOUT value of that cycle, so a value written during a
+stall acts at once, and a value of 0 acts as 1. Once a job has ended, whatever
+ended it, the block offers no new address for it and no write data other than
+the beats of an address already offered. Read data and write responses still
+owed to it are accepted and dropped, and never reach the next job. When a job
+ends with transactions outstanding, as after a timeout or the stop bound,
+STATUS.BUS_BUSY is set no later than the status and stays set until every
+outstanding transaction, including an address or data VALID offered and not yet
+accepted, has been answered or the block is reset. It blocks new jobs while set.
 
 6.5 Retry
 ---------

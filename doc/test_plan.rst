@@ -211,7 +211,17 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        are 2^30 or more in magnitude with one sign
                                        per lane, so that many add past the int32
                                        range, with no report and exact staging
-                                       words (DR-21)
+                                       words (DR-21). A third bench (tb_dma_bus)
+                                       runs the whole DMA against a memory that
+                                       withholds answers: the timeout pulse is
+                                       checked in every cycle against the interface
+                                       specification's rule, with TIMEOUT lowered
+                                       and raised during stalls; after a timeout or
+                                       the units' clear, with a pixel split at 4 KB
+                                       in every position of the write order, no
+                                       address is offered anew, nothing is
+                                       reported, and BUS_BUSY is high while an
+                                       answer is owed and clears after the last
 dv/unit/seq                            Sequencer with stub neighbours: every V fill,
                                        drain and write-out against the loop nest of
                                        the unit specification, and in dense cases

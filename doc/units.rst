@@ -441,8 +441,8 @@ has recorded ends as a sequencer fault and never as OK. While the
 sequencer is idle with no job open it holds ``unit_clear`` high. This keeps
 the output unit's drain loop, the input transform's issue loop, the DMA read
 clients and the DMA write client idle, so a state flipped during a job
-cannot outlast it. The DMA bus engine is not cleared, because its
-transactions are answered first. The registers take ``done_valid`` in any
+cannot outlast it. The DMA's bus engines finish only what the bus is owed
+and drop the answers of the ended job (section 4.8). The registers take ``done_valid`` in any
 busy job state, so a flipped job state still meets the end of its job.
 
 3.3 Address and tag checks
@@ -818,18 +818,27 @@ While ``dma_stop`` is high the DMA abandons its read clients: it issues no new
 read address, accepts and drops read data still arriving, and sends no
 ``af_done`` or ``wf_done`` for abandoned work. The write client is not affected.
 During a stop the sequencer sends write-out commands only for committed passes,
-and write bursts already started always finish with their data. A timeout
-abandons the write client too. When a stop or a recovery begins, the
+and write bursts already started always finish with their data. When a stop or a recovery begins, the
 sequencer withdraws an ``af_*`` or ``wf_*`` command of the fill walk that has
 not been taken (the DMA holds its ready low during a stop). A V fill or drain command already raised is held until it
 is taken and is then finished. ``wo_valid`` is withdrawn only at a timeout.
-``unit_clear`` abandons the read clients as ``dma_stop`` does and also
-returns the write client to idle. ``dma_idle`` is high when no transaction is
-outstanding and no client is busy. A SLVERR or
-DECERR on a data read or write gives one ``bus_err_valid`` pulse with the
-response code and the burst address. ``bus_timeout`` pulses when the timeout
-of section 6.4 of the interface specification fires. ``bus_busy`` is high
-while a transaction issued before a timeout is still unanswered.
+``dma_idle`` is high when no transaction is outstanding and no client is
+busy. A SLVERR or DECERR on a data read or write gives one ``bus_err_valid``
+pulse with the response code and the burst address. ``bus_timeout`` pulses
+when the timeout of section 6.4 of the interface specification fires.
+
+A timeout, and ``unit_clear`` (the end of the job), abandon the read
+clients, the write client and the write bus engine. No address is offered
+anew, and a write piece sends only the data beats of the burst addresses it
+has already offered, so the second burst of a piece split at 4 KB is dropped
+if the first was offered alone. Read data and write responses still owed
+are accepted and dropped, with no ``af_done``, ``wf_done``, ``wo_retired``
+or ``bus_err_valid``. ``bus_busy`` is high from the timeout, or from
+``unit_clear`` while a client read or a write is outstanding or a write
+VALID is offered, until all of them have been answered. Descriptor reads
+count only after a timeout, because at ``unit_clear`` they belong to the
+next job. ``bus_wait`` is high in the cycle after one in which a read or
+write is outstanding or an AR, AW or W VALID is offered.
 
 4.9 V fill (sk_seq and sk_xform)
 --------------------------------
