@@ -324,11 +324,14 @@ module sk_dma (
   wire active = rd_out_reg != 5'd0 || wr_out_reg != 4'd0 || arvalid || awvalid || wvalid;
 
   // stall_reg counts the cycles of the present stall, this one included, and
-  // is compared with TIMEOUT of this cycle, so a new value acts at once
+  // is compared with TIMEOUT of this cycle, so a new value acts at once.
+  // Starting the count at 1 makes a TIMEOUT of 0 act as 1.
   wire expire = active && !progress && !timed_out_reg && stall_reg >= timeout_cycles;
 
-  // Answers that a job ended by the units' clear still owes. Descriptor
-  // reads are left out, because they belong to the next job.
+  // Answers still owed by a job that the units' clear has ended. Descriptor
+  // reads are left out, because they belong to the next job. bus_busy takes
+  // the clear without a register, because the registers can start the next
+  // descriptor fetch in its first cycle.
   wire job_owed = rd_job_busy || wr_out_reg != 4'd0 || awvalid || wvalid;
   wire ended = ended_reg || (unit_clear && job_owed);
 
