@@ -190,15 +190,16 @@ module sk_seq #(
   localparam integer QUIET_CYCLES = 64;
   localparam integer QUIET_W = 7;
 
-  // A decoder load of a full k-group moves about 3,300 beats, and its bank
-  // writes can take 4,096 cycles when every block goes to one array. The
-  // bound leaves room for the bus shared with fills and write-outs.
+  // A decoder load's bank writes can take 4,096 cycles when every block
+  // goes to one array. Cycles in which the bus owes an answer or a VALID
+  // waits are not counted, so a slow memory is left to TIMEOUT.
   localparam integer LOAD_BOUND = 16384;
   localparam integer LOAD_BOUND_W = 14;
 
   // A job that neither changes state nor commits or retires a pass for
-  // this long is stopped. The deepest legal pass (C = 2,048, weights
-  // streamed, slow memory) commits well inside it.
+  // this many cycles with the bus quiet is stopped, and a stop ends after as
+  // many. The deepest legal pass (C = 2,048, weights streamed) spends a few
+  // thousand cycles off the bus.
   localparam integer STALL_BOUND = 131072;
   localparam integer STALL_W = 17;
 
@@ -421,6 +422,7 @@ module sk_seq #(
   wire                 walk_lost;
   wire                 fill_stray;
   wire                 wo_stray;
+  wire                 load_stuck;
 
   // A failure charged to a pass starts a recovery, unless only its drain
   // runs again. A third failure of one pass, or one that hits a committed
@@ -430,7 +432,7 @@ module sk_seq #(
   wire                 running = (state_reg == ST_DERIVE) | (state_reg == ST_RUN) | recovering;
   wire                 stalled = (stall_reg == STALL_BOUND[STALL_W-1:0] - 1'b1);
   wire                 stall_stop = running & stalled;
-  wire                 order_stop = running & (walk_lost | fill_stray | wo_stray);
+  wire                 order_stop = running & (walk_lost | fill_stray | wo_stray | load_stuck);
   wire                 fault_stop = third | fatal | stall_stop | order_stop;
   wire                 trigger = running & (fault_stop | bus_err_valid | job_abort | bad_weights);
   wire                 timeout = (running | (state_reg == ST_STOP)) & bus_timeout;
@@ -466,9 +468,11 @@ module sk_seq #(
         else if (trigger) state_next = ST_STOP;
         else if (rewind) state_next = ST_RUN;
       end
+      // A stop out of its bound ends only with the bus quiet, so that no
+      // transaction of the job is left for the next
       ST_STOP: begin
         if (timeout) state_next = ST_FLUSH;
-        else if ((committed_retired & units_idle) | stalled) state_next = ST_IDLE;
+        else if ((committed_retired & units_idle) | (stalled & ~bus_wait)) state_next = ST_IDLE;
       end
       ST_FLUSH: begin
         if (units_idle) state_next = ST_IDLE;
@@ -581,8 +585,8 @@ module sk_seq #(
   assign done_suspect_src   = done_suspect_src_reg;
   assign unit_clear         = unit_clear_reg;
 
-  // Job progress bound. A timeout ends the job at once, so the flush after
-  // it is left to the bus.
+  // Job progress bound, also the stop bound. Bus waits are left to TIMEOUT,
+  // and so is the flush after a timeout.
   always @(posedge clk) begin
     if (rst) begin
       stall_reg       <= {STALL_W{1'b0}};
@@ -1152,10 +1156,11 @@ module sk_seq #(
   // Decoder load progress
   // =========================================================================
   // A load waiting to be taken, taken and not ended, or repeated by the
-  // recovery is bounded like the other commands. A lost load that was taken
-  // is repeated with sd_again. One waiting to be taken is withdrawn by the
-  // recovery and raised again. A stop flushes the decoder and never waits
-  // for a load, so the bound runs only while the job runs or recovers.
+  // recovery is bounded like the other commands, in cycles with the bus
+  // quiet. A lost load that was taken is repeated with sd_again once the
+  // decoder is idle. One waiting to be taken is withdrawn by the recovery
+  // and raised again. A stop flushes the decoder and never waits for a
+  // load, so the bound runs only while the job runs or recovers.
   reg [LOAD_BOUND_W-1:0] load_age_reg;
   wire ref_load_req;
 
@@ -1177,7 +1182,7 @@ module sk_seq #(
   always @(posedge clk) begin
     if (rst | job_accept | ~load_open | sd_accept | sd_done | load_lost) begin
       load_age_reg <= {LOAD_BOUND_W{1'b0}};
-    end else if (~load_age_end) begin
+    end else if (~load_age_end & ~bus_wait) begin
       load_age_reg <= load_age_reg + 1'b1;
     end
   end
@@ -1268,6 +1273,7 @@ module sk_seq #(
       .sd_again_valid(sd_again_valid),
       .sd_ready      (sd_ready),
       .sd_done       (sd_done),
+      .load_stuck    (load_stuck),
       .stray_done    (fill_stray)
   );
 

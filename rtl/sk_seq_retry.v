@@ -73,6 +73,7 @@ module sk_seq_retry (
     sd_again_valid,
     sd_ready,
     sd_done,
+    load_stuck,
     stray_done
 );
 
@@ -168,6 +169,7 @@ module sk_seq_retry (
   output wire sd_again_valid;
   input wire sd_ready;
   input wire sd_done;
+  output wire load_stuck;
   output wire stray_done;
 
   // =========================================================================
@@ -292,14 +294,15 @@ module sk_seq_retry (
           if (wf_done) state_reg <= load_pend_reg ? R_SD_CMD : R_REWIND;
         end
 
-        // A reload that the decoder neither takes nor ends within its bound
-        // is given up. The lost load is charged and found again later.
+        // The reload is taken only from an idle decoder, and the rewind
+        // waits for its end, because the rerun reads the banks and lists
+        // that it writes. A reload dropped by the decoder, which is then
+        // idle again, is charged and found again later.
         R_SD_CMD: begin
-          if (load_lost) state_reg <= R_REWIND;
-          else if (sd_ready) state_reg <= R_SD_LOAD;
+          if (sd_ready) state_reg <= R_SD_LOAD;
         end
         R_SD_LOAD: begin
-          if (sd_done | load_lost) state_reg <= R_REWIND;
+          if (sd_done | (load_lost & sd_ready)) state_reg <= R_REWIND;
         end
         default: begin
           state_reg <= R_IDLE;
@@ -313,6 +316,11 @@ module sk_seq_retry (
 
   assign sd_own         = (state_reg == R_SD_CMD) | (state_reg == R_SD_LOAD);
   assign sd_again_valid = (state_reg == R_SD_CMD);
+
+  // A decoder that stays busy through a load bound while the recovery waits
+  // to take or end its reload has lost its state. The job is stopped, which
+  // flushes the decoder.
+  assign load_stuck     = load_lost & sd_own & ~sd_ready;
 
   // =========================================================================
   // Refetch commands

@@ -42,6 +42,7 @@ module sk_seq_chk #(
     wo_read_done,
     wo_retired,
     dma_stop,
+    bus_wait,
     bus_err_valid,
     vf_valid,
     vf_ready,
@@ -161,6 +162,7 @@ module sk_seq_chk #(
   input logic wo_read_done;
   input logic wo_retired;
   input logic dma_stop;
+  input logic bus_wait;
   input logic bus_err_valid;
   input logic unit_clear;
   input logic vf_valid;
@@ -535,6 +537,11 @@ module sk_seq_chk #(
     done_valid && done_status != SK_RES_TIMEOUT |->
       retire_count == wo_count && wo_count == commit_count);
 
+  // A job ends, other than by a timeout, with no transaction on the bus
+  a_done_bus_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    done_valid && done_status != SK_RES_TIMEOUT |-> !$past(bus_wait));
+
   a_done_ok :
   assert property (@(posedge clk) disable iff (rst)
     done_valid && done_status == SK_RES_OK |->
@@ -662,6 +669,20 @@ module sk_seq_chk #(
   a_sd_one :
   assert property (@(posedge clk) disable iff (rst) sd_hs |-> !sd_open);
 
+  // A reload rewrites the banks and lists that the k-group's passes read,
+  // so no rewind and no chunk command comes until the decoder has ended it
+  // or is idle again
+  logic reload_open;
+
+  always_ff @(posedge clk) begin
+    if (rst || job_hs) reload_open <= 1'b0;
+    else if (sd_hs && sd_again) reload_open <= 1'b1;
+    else if (sd_done || sd_ready || dma_stop) reload_open <= 1'b0;
+  end
+
+  a_reload_quiet :
+  assert property (@(posedge clk) disable iff (rst) reload_open |-> !rewind && !sw_hs);
+
   // One command runs and one waits behind it
   a_sw_two :
   assert property (@(posedge clk) disable iff (rst) sw_hs |-> sw_open != 2'd2);
@@ -741,6 +762,7 @@ bind sk_seq sk_seq_chk #(
     .wo_read_done  (wo_read_done),
     .wo_retired    (wo_retired),
     .dma_stop      (dma_stop),
+    .bus_wait      (bus_wait),
     .bus_err_valid (bus_err_valid),
     .vf_valid      (vf_valid),
     .vf_ready      (vf_ready),
