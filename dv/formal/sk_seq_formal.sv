@@ -15,6 +15,7 @@ module sk_seq_formal (
     wo_read_done,
     wo_retired,
     dma_idle,
+    bus_wait,
     bus_err_valid,
     bus_err_resp,
     bus_err_addr,
@@ -82,6 +83,7 @@ module sk_seq_formal (
   input logic wo_read_done;
   input logic wo_retired;
   input logic dma_idle;
+  input logic bus_wait;
   input logic bus_err_valid;
   input logic [1:0] bus_err_resp;
   input logic [SK_ADDR_W-1:0] bus_err_addr;
@@ -194,7 +196,7 @@ module sk_seq_formal (
       .wo_retired        (wo_retired),
       .dma_stop          (dma_stop),
       .dma_idle          (dma_idle),
-      .bus_wait          (1'b0),
+      .bus_wait          (bus_wait),
       .bus_err_valid     (bus_err_valid),
       .bus_err_resp      (bus_err_resp),
       .bus_err_addr      (bus_err_addr),
@@ -417,8 +419,10 @@ module sk_seq_formal (
   end
 `endif
 
-  // Idle only with nothing owed and no read in flight; a bus error or a
-  // timeout needs a transaction in flight
+  // Idle only with nothing owed and no read in flight; a bus error, a
+  // timeout or a bus wait needs a transaction in flight. A bus wait may
+  // otherwise come and go freely, so the progress bounds may be held for
+  // any time while the DMA owes an answer.
   wire dma_busy = af_owed | wf_owed | read_tail | wo_owed | (retire_owed != 5'd0);
 
 `ifndef WALK_ONLY
@@ -426,6 +430,7 @@ module sk_seq_formal (
     assume (~dma_idle | ~dma_busy);
     assume (~bus_err_valid | dma_busy);
     assume (~bus_timeout | dma_busy);
+    assume (~bus_wait | dma_busy);
   end
 `endif
 
