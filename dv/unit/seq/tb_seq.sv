@@ -14,6 +14,8 @@ module tb_seq #(
   localparam int CL_ERR_LAT = 22;  // cluster: item to its lane report
   localparam int STOP_LIMIT = 2000;  // cycles from a stop cause to done_valid
   localparam int JOB_LIMIT = 200000;
+  localparam int STALL_BOUND = 131072;  // job progress and stop bound
+  localparam int LOAD_BOUND = 16384;  // decoder load bound
 
   localparam int RETRIES = 2;  // a pass's third failure stops the job
   localparam int RING = 1 << SK_PASS_W;
@@ -73,6 +75,8 @@ module tb_seq #(
   logic                 wo_retired;
   wire                  dma_stop;
   logic                 dma_idle;
+  logic                 bus_wait;
+  wire                  sd_bus;
   logic                 bus_err_valid;
   logic [          1:0] bus_err_resp;
   logic [SK_ADDR_W-1:0] bus_err_addr;
@@ -231,7 +235,7 @@ module tb_seq #(
       .wo_retired        (wo_retired),
       .dma_stop          (dma_stop),
       .dma_idle          (dma_idle),
-      .bus_wait          (1'b0),
+      .bus_wait          (bus_wait),
       .bus_err_valid     (bus_err_valid),
       .bus_err_resp      (bus_err_resp),
       .bus_err_addr      (bus_err_addr),
@@ -522,6 +526,11 @@ module tb_seq #(
   int read_lat_max;
   bit wo_hold;
 
+  // Slow but live memory: the next activation fill taken, or the next
+  // write-out's retirement, takes this many cycles (0 for a random latency)
+  int slow_af_cycles;
+  int slow_retire_cycles;
+
   // Lost answers: the next V fill or drain taken never answers, or the
   // output unit never takes a drain again
   bit vf_drop;
@@ -542,7 +551,8 @@ module tb_seq #(
       if (rd_tail != 0) rd_tail <= rd_tail - 1;
       if (af_valid && af_ready) begin
         af_busy  <= 1'b1;
-        af_timer <= $urandom_range(read_lat_max, 4);
+        af_timer <= (slow_af_cycles != 0) ? slow_af_cycles : $urandom_range(read_lat_max, 4);
+        slow_af_cycles = 0;
       end else if (af_busy && (dma_stop || bus_timeout)) begin
         af_busy <= 1'b0;
         rd_tail <= $urandom_range(12, 2);
@@ -592,7 +602,9 @@ module tb_seq #(
         if (wo_timer == 0) begin
           wo_busy      <= 1'b0;
           wo_read_done <= 1'b1;
-          retire_timers.push_back($urandom_range(60, 8));
+          retire_timers.push_back((slow_retire_cycles != 0) ? slow_retire_cycles :
+                                      $urandom_range(60, 8));
+          slow_retire_cycles = 0;
         end else begin
           wo_timer <= wo_timer - 1;
         end
@@ -608,6 +620,7 @@ module tb_seq #(
       vf_ready <= 1'b0;
       dr_ready <= 1'b0;
       dma_idle <= 1'b0;
+      bus_wait <= 1'b0;
     end else begin
       af_ready <= !af_busy && !(af_valid && af_ready) && !dma_stop && ($urandom_range(
           99
@@ -625,7 +638,12 @@ module tb_seq #(
           99
       ) < ready_pct);
       dma_idle <= !af_busy && !wf_busy && !wo_busy && rd_tail == 0 && retire_timers.size() == 0 &&
-          !(af_valid && af_ready) && !(wf_valid && wf_ready) && !(wo_valid && wo_ready);
+          !sd_bus && !(af_valid && af_ready) && !(wf_valid && wf_ready) && !(wo_valid && wo_ready);
+
+      // The bus waits while a read client, a write-out, a retirement or a
+      // decoder load has a transaction in flight
+      bus_wait <= af_busy || wf_busy || wo_busy || rd_tail != 0 || retire_timers.size() != 0 ||
+          sd_bus;
     end
   end
 
@@ -1586,6 +1604,49 @@ module tb_seq #(
     $display("timeout: ended %0d cycles after the timeout, idle after %0d", ended, cycle - t0);
   endtask
 
+  // A slow but live memory: the first region fill takes longer than the
+  // job progress bound, and the bus waits throughout. The bound counts none
+  // of it, so the job ends OK with nothing logged.
+  task automatic slow_fill();
+    string name = "slow_fill";
+    longint t0;
+    slow_af_cycles = STALL_BOUND + 9000;
+    t0 = cycle;
+    start_job(12, 12, 1, 8, 16);
+    check_ok(name, 0);
+    check(cycle - t0 > STALL_BOUND, $sformatf(
+          "%s: job took %0d cycles, not above the bound", name, cycle - t0));
+    $display("%s: job of %0d cycles", name, cycle - t0);
+  endtask
+
+  // An abort while a write response stays owed for longer than the stop
+  // bound: the stop waits for the retirement, so the job ends with every
+  // committed pass written and retired
+  task automatic stop_slow_write();
+    string name = "stop_slow_write";
+    bit ok;
+    longint t0;
+    start_job(12, 12, 1, 8, 16);
+    slow_retire_cycles = STALL_BOUND + 9000;
+    `WAIT_FOR(read_count == 1 && retire_count == 0 && commit_count >= 1)
+    job_abort <= 1'b1;
+    @(negedge clk);
+    job_abort <= 1'b0;
+    t0 = cycle;
+    wait_done(ok);
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    check(last_status == SK_RES_ABORTED && !last_suspect_valid, $sformatf(
+          "%s: status %0h, suspect %0b", name, last_status, last_suspect_valid));
+    check(wo_count == commits_at_stop && retire_count == wo_count && wo_count >= 1, $sformatf(
+          "%s: committed %0d at the stop, written %0d, retired %0d", name, commits_at_stop,
+          wo_count, retire_count));
+    check(cycle - t0 > STALL_BOUND, $sformatf(
+          "%s: stop ended %0d cycles after the abort, before the retirement", name, cycle - t0));
+    $display("%s: stop of %0d cycles, %0d passes written and retired", name, cycle - t0,
+             retire_count);
+  endtask
+
   `include "tb_seq_sparse.svh"
 
   // ===========================================================================
@@ -1604,6 +1665,8 @@ module tb_seq #(
     dr_drop           = 1'b0;
     dr_stuck          = 1'b0;
     refetch_expected  = 1'b0;
+    slow_af_cycles    = 0;
+    slow_retire_cycles = 0;
     clear_inputs();
     rst = 1'b1;
     repeat (8) @(negedge clk);
@@ -1664,6 +1727,9 @@ module tb_seq #(
     run_clean("after_bus_error_write", 10, 10, 1, 8, 8);
     timeout_in_flight();
     run_clean("after_timeout", 10, 10, 1, 8, 8);
+    slow_fill();
+    stop_slow_write();
+    run_clean("after_slow_write", 10, 10, 1, 8, 8);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");

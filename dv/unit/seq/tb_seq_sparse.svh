@@ -96,6 +96,10 @@
   // The decoder answers a load after a random delay, with sd_err on the load
   // named by sd_err_load and no answer at all to the load named by
   // sd_drop_load (loads of a job count from 0). A flush drops the load.
+  // The load named by sd_slow_load, or the next reload while sd_slow_reload
+  // is set, takes sd_slow_cycles, reading the bus throughout if sd_slow_bus
+  // is set and writing banks off the bus otherwise. Other loads read the
+  // bus while they run, and a dropped load does not.
   //
   // The list walkers hold one running and one waiting command, as the
   // cluster does: sw_ready is low while a command waits, and the waiting
@@ -105,6 +109,15 @@
   // while sw_drop is set is discarded and never answered.
   logic sd_busy;
   int sd_timer;
+  int sd_slow_load;
+  bit sd_slow_reload;
+  int sd_slow_cycles;
+  bit sd_slow_bus;
+  bit sd_read_now;
+  bit sd_again_now;
+  bit sd_slow_now;
+  longint sd_slow_end_cycle;
+  longint sd_reload_cycle;
   int sd_err_load;
   int sd_drop_load;
   int sd_loads;
@@ -125,6 +138,11 @@
   logic sw_wait_tag;
   logic sw_done_last;
   wire sw_busy = sw_run || sw_wait;
+
+  // A load that the decoder still runs writes banks and lists
+  wire sd_writing = sd_busy && !sd_drop_now;
+
+  assign sd_bus = sd_busy && sd_read_now;
   longint sw_last_done[2];
   logic [CL_LAT:1] sp_last_pipe;
 
@@ -142,10 +160,19 @@
           ($urandom_range(99) < ready_pct);
       if (job_valid && job_ready) sd_loads <= 0;
       if (sd_valid && sd_ready) begin
-        sd_busy    <= 1'b1;
-        sd_timer   <= $urandom_range(SD_LAT_MAX, 8);
-        sd_err_now  = !sd_again && (sd_loads == sd_err_load);
-        sd_drop_now = !sd_again && (sd_loads == sd_drop_load);
+        bit slow;
+        slow = sd_again ? sd_slow_reload : (sd_loads == sd_slow_load);
+        if (sd_again) begin
+          sd_slow_reload  = 1'b0;
+          sd_reload_cycle = cycle;
+        end
+        sd_busy     <= 1'b1;
+        sd_timer    <= slow ? sd_slow_cycles : $urandom_range(SD_LAT_MAX, 8);
+        sd_err_now   = !sd_again && (sd_loads == sd_err_load);
+        sd_drop_now  = !sd_again && (sd_loads == sd_drop_load);
+        sd_read_now  = !sd_drop_now && (!slow || sd_slow_bus);
+        sd_again_now = sd_again;
+        sd_slow_now  = slow;
         if (!sd_again) sd_loads <= sd_loads + 1;
       end else if (sd_busy && dma_stop) begin
         sd_busy <= 1'b0;
@@ -154,6 +181,7 @@
           sd_busy <= sd_drop_now;
           sd_done <= !sd_drop_now;
           sd_err  <= sd_err_now;
+          if (sd_slow_now) sd_slow_end_cycle = cycle + 1;
           if (sd_drop_now) sd_timer <= JOB_LIMIT;
         end else begin
           sd_timer <= sd_timer - 1;
@@ -408,6 +436,7 @@
               "sparse chunk of pass %0d chunk %0d: chunk %0d first %0b last %0b, %0d tiles, pass %0d",
               p, j, sw_chunk, sw_first, sw_last, sw_ntiles, sw_pass));
         watch(!sw_wait, "chunk command taken while another waits");
+        watch(!sd_writing, "chunk command taken while the decoder writes banks and lists");
         if (p < passes.size()) begin
           watch(sp_loads_done > sp_pass_kgroup[p] && sp_params_done > sp_pass_kgroup[p],
                 $sformatf("chunk of pass %0d before its k-group was loaded", p));
@@ -437,8 +466,10 @@
         sp_commits <= sp_commits + 1;
       end
 
-      // A rewind restarts every walk at the commit point
+      // A rewind restarts every walk at the commit point, never while a
+      // reload writes the banks and lists that the rerun reads
       if (dut.rewind) begin
+        watch(!(sd_writing && sd_again_now), "rewind while a reload writes banks and lists");
         sp_rewinds  <= sp_rewinds + 1;
         sp_vf_pass  <= sp_commits;
         sp_vf_chunk <= 0;
@@ -754,10 +785,101 @@
              cycle - sp_cause_cycle);
   endtask
 
-  task automatic run_sparse();
-    sd_err_load  = -1;
+  // A load that waits on the bus for longer than the load bound, with the
+  // memory slow but live: the bound counts none of it, so nothing is
+  // logged, reloaded or rerun
+  task automatic sp_slow_load(string name, int load);
+    longint t0;
+    int reloads;
+    sd_slow_load   = load;
+    sd_slow_cycles = LOAD_BOUND + 4000;
+    sd_slow_bus    = 1'b1;
+    sp_start(20, 20, 1, 72, 80);
+    `WAIT_FOR(sd_busy && sd_loads == load + 1)
+    t0 = cycle;
+    `WAIT_FOR(!sd_busy)
+    sd_slow_load = -1;
+    check(cycle - t0 > LOAD_BOUND, $sformatf(
+          "%s: load took %0d cycles, not above the bound", name, cycle - t0));
+    sp_check_ok(name, 0);
+    reloads = 0;
+    foreach (sp_load_log[i]) if (sp_load_log[i].again) reloads++;
+    check(reloads == 0 && sp_rewinds == 0, $sformatf(
+          "%s: %0d reloads, %0d rewinds", name, reloads, sp_rewinds));
+  endtask
+
+  // The decoder holds load n off the bus past the load bound and then ends
+  // it. The lost load is charged to the first pass of its k-group, and the
+  // recovery takes the reload only from the idle decoder and rewinds after
+  // the reload ends.
+  task automatic sp_lost_load_wait(string name, int load);
+    int p;
+    longint rewind_cycle;
+    sd_slow_load   = load;
+    sd_slow_cycles = LOAD_BOUND + 6000;
+    sd_slow_bus    = 1'b0;
+    sp_start(20, 20, 1, 72, 80);
+    p = sp_kgroups[load].first_pass;
+    `WAIT_FOR(sd_busy && sd_loads == load + 1)
+    sd_slow_load = -1;
+    sp_fail[p] = 1'b1;
+    fail_pending = 1'b1;
+    `WAIT_FOR(dut.rewind)
+    rewind_cycle = cycle;
+    sp_check_ok(name, 1);
+    sp_check_log(name, 0, p, 0, SK_SRC_SEQ, SK_KIND_ADDR, 4);
+    check(sp_load_log.size() == sp_kgroups.size() + 1 && sp_load_log[load + 1].again &&
+              sp_rewinds == 1, $sformatf(
+          "%s: %0d loads, %0d rewinds", name, sp_load_log.size(), sp_rewinds));
+    check(sd_reload_cycle > sd_slow_end_cycle && rewind_cycle > sd_reload_cycle, $sformatf(
+          "%s: held load ended at %0d, reload taken at %0d, rewind at %0d", name,
+          sd_slow_end_cycle, sd_reload_cycle, rewind_cycle));
+  endtask
+
+  // The decoder drops load n, and then holds its reload off the bus past the
+  // load bound. The recovery neither rewinds nor lets a chunk read the
+  // banks while the reload runs: the job stops with FAULT and the sequencer
+  // as suspect, and the stop flushes the decoder.
+  task automatic sp_lost_reload(string name, int load);
+    bit ok;
+    longint t0;
+    int seq_logs;
+    sd_drop_load   = load;
+    sd_slow_reload = 1'b1;
+    sd_slow_cycles = 3 * LOAD_BOUND;
+    sd_slow_bus    = 1'b0;
+    sp_start(20, 20, 1, 72, 80);
+    `WAIT_FOR(sd_busy && sd_drop_now)
     sd_drop_load = -1;
-    sw_drop      = 1'b0;
+    t0 = cycle;
+    sp_wait_done(ok);
+    sd_slow_reload = 1'b0;
+    check(ok, {name, ": job ended"});
+    if (!ok) return;
+    seq_logs = 0;
+    foreach (sp_logs[i]) if (sp_logs[i].src == SK_SRC_SEQ && sp_logs[i].syndrome == 4) seq_logs++;
+    check(sp_status == SK_RES_FAULT && sp_suspect_valid && sp_suspect_src == SK_SRC_SEQ, $sformatf(
+          "%s: status %0h, suspect %0b %0d", name, sp_status, sp_suspect_valid, sp_suspect_src));
+    check(seq_logs == 2 && sp_logs.size() == 2 && sp_rewinds == 0 && !sd_busy, $sformatf(
+          "%s: %0d load entries of %0d, %0d rewinds, decoder busy %0b", name, seq_logs,
+          sp_logs.size(), sp_rewinds, sd_busy));
+    check(sp_writes == sp_commits && sp_retired == sp_writes &&
+              sp_commits == sp_kgroups[load].first_pass, $sformatf(
+          "%s: committed %0d, written %0d, retired %0d", name, sp_commits, sp_writes, sp_retired));
+    check(cycle - t0 <= 2 * LOAD_BOUND + STOP_LIMIT, $sformatf(
+          "%s: job ended %0d cycles after the load was dropped", name, cycle - t0));
+    $display("%s: stopped %0d cycles after the load was dropped, %0d passes written", name,
+             cycle - t0, sp_writes);
+  endtask
+
+  task automatic run_sparse();
+    sd_err_load    = -1;
+    sd_drop_load   = -1;
+    sd_slow_load   = -1;
+    sd_slow_reload = 1'b0;
+    sd_slow_cycles = 0;
+    sd_slow_bus    = 1'b0;
+    sw_drop        = 1'b0;
     sp_run_clean("sparse_two_kgroups", 20, 20, 1, 72, 80);
     sp_run_clean("sparse_partial_pad0", 9, 13, 0, 3, 70);
     sp_run_clean("sparse_conv1", 13, 9, 2, 20, 24);
@@ -777,6 +899,11 @@
     sp_run_clean("sparse_after_lost_load", 9, 13, 0, 3, 70);
     sp_abort_in_load("sparse_abort_in_load");
     sp_run_clean("sparse_after_abort", 20, 20, 1, 72, 80);
+    sp_slow_load("sparse_slow_load", 1);
+    sp_lost_load_wait("sparse_lost_load_wait", 1);
+    sp_run_clean("sparse_after_lost_load_wait", 9, 13, 0, 3, 70);
+    sp_lost_reload("sparse_lost_reload", 1);
+    sp_run_clean("sparse_after_lost_reload", 9, 13, 0, 3, 70);
     check(sw_waits > 0, "chunk commands taken while another ran");
     $display("%0d chunk commands taken while another ran", sw_waits);
   endtask
