@@ -605,18 +605,22 @@ these include the chunk commands that the arrays hold, at most two of up to
 256 array cycles each, and their array work adds to the bound.
 
 A job whose sequencer neither commits nor retires a pass and stays in one
-state for 131,072 cycles is stopped as for a FAULT, with SUSPECT 26 and no
-error log entry. The longest pass of a legal layer (C = 2,048 with its
-weights streamed) commits well inside this bound. A job is stopped in the
-same way, at once, when its pass walk leaves a region with a tile count
-other than the region's or ends a walk over the layer with regions that do
-not cover it, or when a DMA client reports the end of an activation or
-weight fill, a staging read or a write-out that no command asked for. A stop
-that has not ended within the same bound sets its status without waiting
-further. So every job ends, whatever control state a fault leaves behind.
-The end of a job also returns the control state of every unit to idle, so
-the next job starts from the same state as after a reset, apart from the
-registers.
+state for 131,072 cycles in which the AXI4 manager is quiet is stopped as for
+a FAULT, with SUSPECT 26 and no error log entry. The manager is quiet in a
+cycle when no transaction of the block is outstanding and no address or data
+VALID is offered, so the bound counts only the work of the block itself. A
+memory that is slow but answers never stops a job through it, and a memory
+that stops answering is left to TIMEOUT. A job is stopped in the same way, at
+once, when its pass walk leaves a region with a tile count other than the
+region's or ends a walk over the layer with regions that do not cover it, or
+when a DMA client reports the end of an activation or weight fill, a staging
+read or a write-out that no command asked for. A stop that has not ended
+after the same count of quiet cycles sets its status once the manager is
+quiet, without waiting further. A stop that waits for a write response
+therefore waits for it or for TIMEOUT. So every job ends, whatever control
+state a fault leaves behind. The end of a job also returns the control state
+of every unit to idle, so the next job starts from the same state as after a
+reset, apart from the registers.
 
 A timeout ends the job at once, also during the descriptor fetch, which then
 ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.

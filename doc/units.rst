@@ -549,9 +549,11 @@ forever. A flip that clears the input transform's issue state or its
 last-window marker, or that moves the output unit's state, can do so. The
 sequencer therefore bounds every answer. A V fill that has been taken, or a
 drain that has been raised or taken, and is not answered within
-SK_DONE_BOUND (1,024) cycles counts as lost. The bound lies above the
-longest legal wait, a 1x1 drain of 64 items at 8 cycles with its staging
-check, about 800 cycles.
+SK_DONE_BOUND (1,024) cycles counts as lost. The transform and the output
+unit read and write only halves that the command already owns and never wait
+on the bus, so the bound counts every cycle. It lies above the longest legal
+wait, a 1x1 drain of 64 items at 8 cycles with its staging check, about 800
+cycles.
 
 A lost answer is reported with source 26 and kind 7, syndrome 1 for a V fill
 and 2 for a drain, and charged to the pass of the command. The command is
@@ -573,10 +575,20 @@ A unit that loses its state outside these commands (the pass walk, the
 recovery steps, a DMA client) can leave the sequencer waiting with nothing
 in flight that a bound covers. The sequencer therefore also bounds the job
 itself. When it neither commits nor retires a pass and stays in one state
-for 131,072 cycles, a running job stops as for a third failure with suspect
-26, and a stop that has not ended ends with its recorded status. The stall
-counter is cleared by every state change, commit and retire, and is not run
-while idle or after a timeout.
+for 131,072 cycles with ``bus_wait`` low, a running job stops as for a third
+failure with suspect 26, and a stop that has not ended ends with its
+recorded status in a cycle with ``bus_wait`` low. ``bus_wait`` is the DMA's
+registered flag of a read or write outstanding on the AXI4 manager or an
+address or data VALID offered there. The cycles in which the job waits on
+the memory are therefore left to TIMEOUT, and a stop ended by the bound
+leaves no transaction of the job in flight. Between two commits a legal job
+spends only the array, transform and decoder work of its passes off the bus,
+far below the bound. The stall counter is cleared by every state change,
+commit and retire, holds while ``bus_wait`` is high, and is not run while
+idle or after a timeout. Bus beats do not clear it, because ``bus_wait``
+covers every DMA client: the beats of one client say nothing of a unit that
+has lost its state, and the count kept across the waits reaches the bound
+once the traffic behind that unit has ended.
 
 Two losses of state are found without waiting for the stall bound. The pass
 walk keeps the tile-kb count that the current region owes, its area times
@@ -665,10 +677,19 @@ refetches and before the rewind. The decoder then rebuilds only the failing
 lists, reads only the failing block again, or reloads the k-group (section
 4.14). A chunk command that is not
 answered within SK_DONE_BOUND cycles is a lost command (source 26, syndrome
-3), and so is a decoder load that does not end within 16,384 cycles (syndrome
-4). The longest legal load is about 3,300 beats, or 4,096 bank write cycles
-when every block goes to one array. A lost load is charged to the pass at the
-commit point and reloaded.
+3). The arrays read only the banks, lists and V halves for a chunk, so this
+bound counts every cycle. A decoder load that is not taken or does not end
+within 16,384 cycles with ``bus_wait`` low (section 3.4) is lost as well
+(syndrome 4). The cycles in which the load waits on the memory are not
+counted, and a legal load spends at most about 4,096 cycles off the bus, its
+bank writes when every block goes to one array. A lost load is charged to the
+pass at the commit point. The recovery takes the reload only from a ready
+decoder, after the lost load has ended or been dropped, and rewinds only
+after the reload has ended, because the rerun reads the banks and lists that
+the reload writes. A reload that the decoder drops, leaving it ready, is
+found again after the rewind. A decoder that stays busy through the load
+bound while the recovery waits to take or end its reload stops the job as for
+a third failure with suspect 26, and the stop flushes the decoder.
 
 4 Interfaces
 ============
