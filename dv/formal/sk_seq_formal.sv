@@ -412,8 +412,10 @@ module sk_seq_formal (
   end
 
   // No job is offered while a write-out of the job before is still read
-  // or has to retire. The block does not ensure this after a job that the
-  // stall bound ended (known issue seq_retire_after_stall).
+  // or has to retire. The job end abandons the write client and its bursts,
+  // and BUS_BUSY holds new jobs while an ended job is owed an answer, so no
+  // retirement of one job reaches the next. The harness offers no further
+  // job after a job that ended with a retirement owed.
   always_comb begin
     assume (~job_valid | ((retire_owed == 5'd0) & ~wo_owed));
   end
