@@ -442,8 +442,9 @@ sequencer is idle with no job open it holds ``unit_clear`` high. This keeps
 the output unit's drain loop, the input transform's issue loop, the DMA read
 clients and the DMA write client idle, so a state flipped during a job
 cannot outlast it. The DMA's bus engines finish only what the bus is owed
-and drop the answers of the ended job (section 4.8). The registers take ``done_valid`` in any
-busy job state, so a flipped job state still meets the end of its job.
+and drop the answers of the ended job (section 4.8). The registers take
+``done_valid`` in any busy job state, so a flipped job state still meets the
+end of its job.
 
 3.3 Address and tag checks
 --------------------------
