@@ -195,7 +195,7 @@ STATUS         0        BUSY. Set from the cycle after the start conditions of
                         section 4.1 hold, before the descriptor read is offered,
                         until the job's status is set
 STATUS         1        HALTED. The last job failed; no job is taken until RESTART
-STATUS         2        BUS_BUSY. Transactions of a timed-out job are still unanswered
+STATUS         2        BUS_BUSY. Transactions of an ended job are still unanswered
 STATUS         15:8     LAST_RESULT. Status code of the last job (section 6)
 IRQ_STATUS     0        DONE. A job with IRQ_ON_DONE ended successfully
 IRQ_STATUS     1        ERROR. A job failed
@@ -536,8 +536,9 @@ dense build rejects WFMT 1 with BAD_FORMAT (descriptor check 2).
 A job ends with a status code. The code goes to STATUS.LAST_RESULT, HEAD
 advances, JOB_COUNT increments and, for a failure, HALTED and IRQ_STATUS.ERROR
 are set. For success IRQ_STATUS.DONE is set when the descriptor has
-IRQ_ON_DONE. Before the status is set every write of the job has been answered
-(except after a timeout), so software can read the outputs on the interrupt.
+IRQ_ON_DONE. Before the status is set every write of the job has been answered,
+so software can read the outputs on the interrupt, except when a timeout or the
+stop bound of section 6.4 ends the job.
 
 6.2 Status codes
 ----------------
@@ -629,26 +630,36 @@ the stop has acted (a write error, or a read error on data taken before
 then) is logged and changes neither the status nor ERR_ADDR.
 
 A job whose sequencer neither commits nor retires a pass and stays in one
-state for 131,072 cycles is stopped as for a FAULT, with SUSPECT 26 and no
-error log entry. The longest pass of a legal layer (C = 2,048 with its
-weights streamed) commits well inside this bound. A job is stopped in the
-same way, at once, when its pass walk leaves a region with a tile count
-other than the region's or ends a walk over the layer with regions that do
-not cover it, or when a DMA client reports the end of an activation or
-weight fill, a staging read or a write-out that no command asked for. A stop
-that has not ended within the same bound sets its status without waiting
-further. So every job ends, whatever control state a fault leaves behind.
-The end of a job also returns the control state of every unit to idle, so
-the next job starts from the same state as after a reset, apart from the
-registers.
+state for 131,072 cycles in which the AXI4 manager is quiet is stopped as for
+a FAULT, with SUSPECT 26 and no error log entry. The manager is quiet in a
+cycle when no transaction of the block is outstanding and no address or data
+VALID is offered, so the bound counts only the work of the block itself. A
+memory that is slow but answers never stops a job through it, and a memory
+that stops answering is left to TIMEOUT. A job is stopped in the same way, at
+once, when its pass walk leaves a region with a tile count other than the
+region's or ends a walk over the layer with regions that do not cover it, or
+when a DMA client reports the end of an activation or weight fill, a staging
+read or a write-out that no command asked for. A stop that has not ended
+after the same count of quiet cycles sets its status once the manager is
+quiet, without waiting further. A stop that waits for a write response
+therefore waits for it or for TIMEOUT. So every job ends, whatever control
+state a fault leaves behind. The end of a job also returns the control state
+of every unit to idle, so the next job starts from the same state as after a
+reset, apart from the registers.
 
 A timeout ends the job at once, also during the descriptor fetch, which then
-ends with TIMEOUT rather than DESC_BUS_ERROR. A TIMEOUT value of 0 acts as 1.
-STATUS.BUS_BUSY stays set until every outstanding transaction, including an
-address or data VALID offered and not yet accepted, has been answered or the
-block is reset, and blocks new jobs while set. TIMEOUT counts the cycles in
+ends with TIMEOUT rather than DESC_BUS_ERROR. TIMEOUT counts the cycles in
 which a transaction is outstanding or a VALID is offered and no handshake, read
-beat or write response occurs on the AXI4 manager.
+beat or write response occurs on the AXI4 manager. The count is compared in
+every cycle with the TIMEOUT value of that cycle, so a value written during a
+stall acts at once, and a value of 0 acts as 1. Once a job has ended, whatever
+ended it, the block offers no new address for it and no write data other than
+the beats of an address already offered. Read data and write responses still
+owed to it are accepted and dropped, and never reach the next job. When a job
+ends with transactions outstanding, as after a timeout or the stop bound,
+STATUS.BUS_BUSY is set no later than the status and stays set until every
+outstanding transaction, including an address or data VALID offered and not yet
+accepted, has been answered or the block is reset. It blocks new jobs while set.
 
 The job times out in the TIMEOUT-th such cycle in a row, and its status is
 visible 3 cycles later, or 2 cycles later during the descriptor fetch.
