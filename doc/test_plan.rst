@@ -1234,13 +1234,14 @@ by these rules of the unit specification, written as assumptions:
   between jobs, abandons the DMA clients. From the cycle after a clear the
   transform, the output unit and the write client hold their ready low and the
   write client reports no read end, as their RTL resets those registers. A V
-  fill or drain already taken may still answer and report, and the bursts of a
-  write-out already read still retire. ``a_clear_fill``, ``a_clear_drain`` and
+  fill or drain already taken may still answer and report, and the write
+  responses of bursts already sent are taken without a retirement.
+  ``a_clear_fill``, ``a_clear_drain`` and
   ``a_clear_write`` in the transform, output-unit and DMA checkers assert this
   in simulation (known issue formal_clear_checks for the runs made).
 * No job is offered while a write-out of the job before is still being read or
-  has to retire. The block does not ensure this after a job that the stall
-  bound ended (known issue seq_retire_after_stall).
+  has to retire. In the block, BUS_BUSY holds new jobs while an ended job is
+  owed an answer.
 * Transform reports come only during a V fill, output-unit reports only
   during a drain and before its done, and cluster reports only while items
   are in flight, naming a pass between the commit point and the walk.
