@@ -537,8 +537,8 @@ A job ends with a status code. The code goes to STATUS.LAST_RESULT, HEAD
 advances, JOB_COUNT increments and, for a failure, HALTED and IRQ_STATUS.ERROR
 are set. For success IRQ_STATUS.DONE is set when the descriptor has
 IRQ_ON_DONE. Before the status is set every write of the job has been answered,
-so software can read the outputs on the interrupt, except when a timeout or the
-stop bound of section 6.4 ends the job.
+so software can read the outputs on the interrupt, except when a timeout ends
+the job.
 
 6.2 Status codes
 ----------------
@@ -656,8 +656,7 @@ stall acts at once, and a value of 0 acts as 1. Once a job has ended, whatever
 ended it, the block offers no new address for it and no write data other than
 the beats of an address already offered. Read data and write responses still
 owed to it are accepted and dropped, and never reach the next job. When a job
-ends with transactions outstanding, as after a timeout or the stop bound,
-STATUS.BUS_BUSY is set no later than the status and stays set until every
+ends with transactions outstanding, as after a timeout, STATUS.BUS_BUSY is set no later than the status and stays set until every
 outstanding transaction, including an address or data VALID offered and not yet
 accepted, has been answered or the block is reset. It blocks new jobs while set.
 
