@@ -270,7 +270,13 @@ dv/unit/seq                            Sequencer with stub neighbours: every V f
                                        followed by answered ones, for a first chunk
                                        and for a last chunk answered by the next
                                        pass's first, gives one lost-command entry at
-                                       the next done, well inside the bound
+                                       the next done, well inside the bound. With
+                                       a DMA stub that keeps the bus waiting: a
+                                       slow fill and a slow k-group load past the
+                                       job and load bounds end OK with no entry,
+                                       a stop owed a write response waits for it,
+                                       and a lost load or reload is repeated or
+                                       rewound only once the decoder is idle
 dv/unit/sparse_dec                     Sparse decoder against streams packed by the
                                        model from random U: 40 random 3x3 layers (C
                                        1 to 300, K 1 to 80, occupancy 10% to 90%,
@@ -522,8 +528,8 @@ state_flips                            Every control state register (sequencer
                                        state) and the write client's read end
                                        flipped once from a working value to one
                                        bit away, each in its own job: the job ends
-                                       within the stall bound of 131,072 cycles
-                                       and the stop bound after the flip, with a
+                                       within the stall bound of 131,072 quiet
+                                       bus cycles and the stop bound after the flip, with a
                                        specified status, counted once, OK with
                                        every output byte exact and written once
                                        or any other status, and its error log may

@@ -57,7 +57,8 @@ and one level interrupt reports completion and errors.
   accumulator half. The third failure of one pass stops the job with status
   FAULT and its source as suspect. A V fill or drain that loses its end
   fails its pass after a bound of 1,024 cycles, and a job that neither
-  commits nor retires a pass for 131,072 cycles stops with FAULT, as does,
+  commits nor retires a pass for 131,072 cycles, not counting cycles in
+  which the bus owes it an answer, stops with FAULT, as does,
   at once, a pass walk that loses its place in the layer or a DMA end that
   no command asked for. The end of
   every job returns the units' control state to idle.
