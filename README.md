@@ -108,7 +108,7 @@ known-issues list gives the cause of each figure below 85%.
 | Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) |
 |---|---|---|---|---|---|
 | sk_regs | 16,125 | 2,298 | 0 | +1,368 | +921 |
-| sk_seq | 27,961 | 3,841 | 0 | +1,580 | +875 |
+| sk_seq | 30,486 | 3,960 | 0 | +1,255 | +563 |
 | sk_dma | 75,257 | 11,514 | 0 | +1,557 | +351 |
 | sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
 | sk_xform | 68,925 | 10,702 | 0 | +1,529 | +624 |
@@ -118,7 +118,7 @@ known-issues list gives the cause of each figure below 85%.
 | sk_sparse_dec (sparse build) | 54,958 | 8,397 | 7 | +1,476 | +751 |
 | sk_spad (sparse build) | 446,524 | 54,543 | 960 | +1,019 | +994 |
 
-The constraints hold no timing exception. The sk_dma row was measured on the present DMA, whose port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready. The sk_regs and sk_seq rows were measured before the stop-to-idle changes of the previous versions, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The two sparse rows were measured on the RTL of the previous landing, before the chunk command tag and the block refetch on a bank double error. The sparse cluster has not been synthesized, so the timing of the whole present design is not established.
+The constraints hold no timing exception. The sk_seq and sk_dma rows were measured on the present RTL. The DMA's port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready. The sk_regs row was measured before the stop-to-idle changes of earlier versions, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The two sparse rows were measured on the RTL of the previous landing, before the chunk command tag and the block refetch on a bank double error. The sparse cluster has not been synthesized, so the timing of the whole present design is not established.
 
 The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 984 in the sparse scratchpad, of which synthesis removes the 24 of the unused dense weight store. The synthesized sparse scratchpad holds 960 macros with the merged V RAM (32 words of 208 bits per half), as `make synth-sparse-sk_spad` counts them.
 
