@@ -583,7 +583,9 @@ recorded status in a cycle with ``bus_wait`` low. ``bus_wait`` is the DMA's
 registered flag of a read or write outstanding on the AXI4 manager or an
 address or data VALID offered there. The cycles in which the job waits on
 the memory are therefore left to TIMEOUT, and a stop ended by the bound
-leaves no transaction of the job in flight. Between two commits a legal job
+leaves no transaction of the job in flight, apart from a burst address that
+the write client offers in the status cycle itself, which BUS_BUSY then
+covers. Between two commits a legal job
 spends only the array, transform and decoder work of its passes off the bus,
 far below the bound. The stall counter is cleared by every state change,
 commit and retire, holds while ``bus_wait`` is high, and is not run while
