@@ -1796,15 +1796,16 @@ The figures below come from the CI runs of ``make test`` on a clean clone,
 read by ``make coverage``. A run that fails only as its known issue lists
 (section 1) stops before it writes a coverage file, so ``make coverage``
 judges its log in the same way and names it and leaves it out:
-sparse_conv1_limits and sparse_recovery_cost in the sparse build.
+retry_dropped_first in both builds, and sparse_conv1_limits and
+sparse_recovery_cost in the sparse build.
 
 ========  ====  ==============  ==============  ===================
 Build     Runs  Lines           Branches        Cover points hit
 ========  ====  ==============  ==============  ===================
-Dense     82    622 of 649,     1,264 of 1,316  21 of 24
-                95.8%           96.0%
-Sparse    38    849 of 885,     1,575 of 1,658  19 of 28
-                95.9%           95.0%
+Dense     94    622 of 648,     1,268 of 1,320  21 of 24
+                96.0%           96.1%
+Sparse    50    853 of 884,     1,590 of 1,662  21 of 28
+                96.5%           95.7%
 ========  ====  ==============  ==============  ===================
 
 The cover points never hit are listed in the known issues

@@ -78,7 +78,7 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`) |
-| Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 95.8% of lines, 96.0% of branches; sparse 95.9% and 95.0%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
+| Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 96.0% of lines, 96.1% of branches; sparse 96.5% and 95.7%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
 | Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
 | Fill rate, dense build, 16x16x64 to 64, pad 1, memory latency 40 cycles and never stalling: bytes of the read beats between the descriptor and the first write address (activations, weights and parameters), over the cycles from the first to the last of those beats | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle (1,712 read beats in 1,712 cycles) | `make test` (`act_fill_rate`) |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
