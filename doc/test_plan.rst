@@ -1828,10 +1828,10 @@ a few minutes instead of a quarter of an hour. ``make coverage`` reads the
 files of the same runs, and ``make mutants-ci`` builds one guarded copy per
 unit testbench and per top-level build.
 
-A clean-clone run of ``.ci/run`` on the 8-core machine took 27 min 0 s, with
-154 minutes of processor time (user and system), within the half hour. The
-2-core figure has not been measured; the processor time gives at least 77
-minutes there.
+A clean-clone run of ``.ci/run`` of commit 5636e1c, limited to two cores
+(``taskset -c 0,1``) with an empty HOME, took 70 min 16 s, of which the test
+command took 70 min 10 s, within the 120 minutes that CI must stay well
+inside on such a machine. The 8-core figure is given in the README.
 
 The layer figures for information and the further seeds of the random tests
 run in ``make test-long``, outside CI, on the same binaries. They are listed

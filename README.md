@@ -139,10 +139,10 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test coverage formal mutants-ci
 
-A clean-clone run of `.ci/run` of commit 6557a86 on an 8-core machine took
-27 min 0 s and 154 minutes of processor time. The CI run of the last landing
-took 33 min 41 s on the same machine, above the half hour that CI aims at.
-Neither has been timed on two cores. `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
+A clean-clone run of `.ci/run` of commit 5636e1c limited to two cores took
+70 min 16 s. On six cores of the 8-core machine, with its top-level
+testbenches already built, the test command of the same tree took 22 min 12 s.
+`.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
 `make formal` also needs SymbiYosys with yices, bitwuzla and yosys-abc.
