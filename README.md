@@ -139,10 +139,10 @@ installs the Python packages, checks the tools and runs the test command:
 
     make lint elab test coverage formal mutants-ci
 
-A clean-clone run of `.ci/run` of commit 5636e1c limited to two cores took
-70 min 16 s. On six cores of the 8-core machine, with its top-level
-testbenches already built, the test command of commit 1d3ff00 (the same RTL
-and tests) took 22 min 12 s.
+A clean-clone run of `.ci/run` of commit 5cd19d0 with an empty HOME took
+22 min 5 s on an 8-core machine, within the half hour that CI aims at. A
+clean-clone run of commit 5636e1c (the same RTL and tests) limited to two
+cores took 70 min 16 s.
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
