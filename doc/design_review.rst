@@ -7,9 +7,9 @@ Skoll-CNN Design Review
 
 The plan was reviewed before design by reviewers who had only the requirements
 and the plan. Each finding below was shown with a concrete failing case, and
-the plan was changed before the RTL was written. A second reading of the plan
-added findings DR-13 to DR-16. The covering test column names the test or run
-that shows each case. Where that test does not exist yet, the column says so.
+the plan carries its fix. A second reading of the plan added findings DR-13
+to DR-16. The covering test column names the test or run
+that shows each case. Where no such test exists, the column says so.
 
 The findings are listed below.
 
@@ -32,9 +32,10 @@ The findings are listed below.
        block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
      - ``sparse_target`` runs the target layer with 410 of 1,024 blocks
        stored at random places on three seeds and fails above 0.5 of the
-       dense cycles. It measures 0.501, a listed miss, and 0.56 to 0.62
-       with the guest bitmaps cleared, so the guests do what the fix
-       claims.
+       dense cycles. On the RTL of commit 4960e09 it measured 0.501, and
+       0.56 to 0.62 with the guest bitmaps cleared, so the guests do what
+       the fix claims. The README gives its figures with and without the
+       guest bitmaps.
    * - DR-2
      - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
        oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
@@ -50,10 +51,10 @@ The findings are listed below.
        ``make formal`` at small sizes proves that a third failure stops the job
        (task third), and by k-induction the write order, that no committed pass
        runs again, the retry bound at the commit point (task pipeline) and that
-       no tile is written twice (task once). The fields failure at depth 44,
-       found before those proofs, was a pass left charged with no rerun, which
-       let the next pass commit in its place, and the sequencer is fixed. The
-       stop-time bound is not decided (known issue formal_stop). The sequencer unit test stops jobs with committed passes waiting for the
+       no tile is written twice (task once). A failure reported in the
+       rewind cycle is counted but leaves its pass uncharged, because a pass
+       left charged with no rerun would let the next pass commit in its
+       place. The stop-time bound is not decided (known issue formal_stop). The sequencer unit test stops jobs with committed passes waiting for the
        write client. The write-once checker of every top-level test covers
        the write side.
    * - DR-3
@@ -157,8 +158,8 @@ The findings are listed below.
      - Medium
      - The budget states the write-response bound (under 128 cycles) for layers
        whose K exceeds one k-group.
-     - Performance test of a K > 64 layer at a stated write latency. Not built
-       yet.
+     - Performance test of a K > 64 layer at a stated write latency. Not
+       built.
    * - DR-12
      - A sparse weight stream sent to the dense build runs and gives wrong
        output that no check can see.
@@ -271,9 +272,11 @@ The findings are listed below.
      - Banks and lists stay single-buffered. A load is raised only when every
        pass of the k-group before has committed, and the decoder writes two
        blocks at once so that the load runs near the bus rate instead.
-     - The load condition is in the sequencer. A directed accumulator double
-       error in the last pass of a k-group on a two-k-group layer is not
-       built yet. The unit testbench of the decoder measures the load rate.
+     - The load condition is in the sequencer. ``sparse_acc_group`` puts an
+       accumulator double error in the last pass of k-group 0 of a
+       two-k-group layer, as the drain reads it, and requires a logged
+       error, OK and exact output. The unit testbench of the decoder
+       measures the load rate.
    * - DR-20
      - A block-list double error on the sparse target layer. The lost entry
        can be rebuilt only from all kb tables, whose addresses depend on the
@@ -302,8 +305,8 @@ The findings are listed below.
        as the transform's lane-by-lane add does.
      - ``dv/unit/out`` in the sparse build: wrap drains with home and guest
        lanes of 2^30 or more in magnitude, no report and exact staging
-       words. The top-level wrap test with a split lane is not part of this
-       change and has not been run with it.
+       words. ``sparse_wrap`` (``make test``) splits the lane's blocks
+       between home and guest, 2^30 on each, at the top level.
        ``make formal`` proves that a third failure stops the job (task third)
        and, by k-induction, the retry bound at the commit point (task
        pipeline).

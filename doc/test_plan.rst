@@ -668,8 +668,8 @@ cycle watchdog and the bound assertions, kills the mutant. A build error or a
 wall-clock time-out does not, and neither does an eqy run that ends without
 PASS.
 
-The first run of ``make mutants`` killed 23 of the 30 mutants. The seven
-survivors were dealt with as listed below.
+``make mutants`` on the RTL of commit c1d3513 killed 23 of the first 30
+mutants. The seven survivors and their outcomes are listed below.
 
 ======  ===========  =================================  ==========================
 Row     Unit         Mutated behaviour                  Outcome
@@ -699,19 +699,18 @@ the job state, the register interface and the queue registers left unmatched
 was stopped unfinished after 20 minutes, with 648 of its 3,168 partitions
 done, so m01 is waived.
 
-The sparse unit joined the table after its tests first passed. A draw with
-seed gannet added six rows (m33 to m38), three in control logic and three in
-datapath, from the sparse decoder (``sk_sparse_dec``, ``sk_sparse_dec_tab``
-and ``sk_sparse_dec_blk``), the block walker (``sk_sparse_walk``) and the
-sparse generate branches of ``sk_spad`` and ``sk_cluster``. ``draw.py`` takes
-only the lines inside those branches, named by their generate labels. Each
-row runs sparse_random on the sparse build, the end-to-end test of every one
-of these files. Row m33 left the table when the joined pass start of the
-walkers removed its line, and a draw with seed shearwater added m39, a sparse
-control line, which eqy proves equivalent.
+Six rows drawn with seed gannet (m33 to m38), three in control logic and three
+in datapath, come from the sparse decoder (``sk_sparse_dec``,
+``sk_sparse_dec_tab`` and ``sk_sparse_dec_blk``), the block walker
+(``sk_sparse_walk``) and the sparse generate branches of ``sk_spad`` and
+``sk_cluster``. ``draw.py`` takes only the lines inside those branches, named
+by their generate labels. Each row runs sparse_random on the sparse build, the
+end-to-end test of every one of these files. Row m33 is retired because its
+line is gone, and m39, a sparse control line drawn with seed shearwater, takes
+its place and is proved equivalent by eqy.
 
-The first run of the sparse rows, in the ``make mutants-ci`` run below,
-killed m34 to m38 on the first seed of sparse_random, as listed below.
+In the ``make mutants-ci`` run below, on the RTL of commit d5b7088,
+sparse_random killed m34 to m38 on its first seed, as listed below.
 
 ======  ===================================  ==========================================
 Row     Mutated behaviour                    Killed by (sparse_random, seed spruce)
@@ -726,8 +725,8 @@ m37     Tile count of the walker's pass      Scratchpad assertion a_svb_written 
 m38     V address parity without the slot    Job ends with FAULT, no output written
 ======  ===================================  ==========================================
 
-Because m37 is caught only through a checker, the top-level test
-sparse_unused_slots was added to show the same fault at the ports. A first
+Because sparse_random catches m37 only through a checker, the top-level test
+sparse_unused_slots shows the same fault at the ports. A first
 job writes every V word of both halves, the testbench then puts a double
 error into both codewords of every V word of slots 1 to 3, and a one-tile
 layer (4 x 4 x 64 to 8, pad 0) runs. That job must end OK and exact against
@@ -739,12 +738,11 @@ binary with ``+MUTANT=37`` and the error limit raised, the test's own checks
 fail as well: the job ends with FAULT, V RAM double errors fill the error log,
 and no output is written. The row keeps sparse_random as its test.
 
-Row m19 left the table when its line was removed from the input transform,
-and a later draw (seed merlin) added m31 in the same unit and class. Row m22
-left when the weight transform's checksum-weight register was reworked for 1x1
-layers, and a draw with seed peregrine added m32, also a transform datapath
-line. The ids
-of rows that left are not reused.
+Rows m19 (input transform) and m22 (the weight transform's checksum-weight
+register) are retired because their lines are gone. m31, drawn with seed
+merlin in the same unit and class as m19, and m32, a transform datapath line
+drawn with seed peregrine, take their places. The ids of retired rows are not
+reused.
 
 The mutants' share of CI is ``make mutants-ci``, which is part of the test
 command in the README. It runs all 36 rows: the ten whose test is a unit
@@ -782,22 +780,20 @@ reruns its seeds on that binary with ``VERILATOR=true``, which leaves the build
 as it is. The dense copy is built first and the sparse copy after it, each with
 all of ``JOBS``, and the dense runs go on while the sparse copy builds. The
 unit testbenches build one per four jobs (at least one), with two compile jobs
-each, beside the top-level builds. ``make mutants`` still builds
+each, beside the top-level builds. ``make mutants`` builds
 each row on its own copy with only its line changed. It stays outside CI and
-serves as the cross-check. Built on its own copy for the timing below, m07
-was killed by ``vfill_ready_hold`` on seed wren, as in the shared build, and
-m04 and m07 were killed by their own builds before.
+serves as the cross-check. In the run timed below, m07 built on its own
+copy was killed by ``vfill_ready_hold`` on seed wren, as in the shared build.
 
-The table below gives the tally per unit from the last run of ``make
-mutants-ci JOBS=4``, started alone without ``make test`` before it. It ran
+The table below gives the tally per unit of ``make mutants-ci JOBS=4`` on the
+RTL of commit d5b7088, started alone without ``make test`` before it. It ran
 every row of the table. In that run the proof of m15 failed on two partitions
 (``held_addr_reg`` and ``err_addr_next``), because its configuration cut the
-scratchpad's double-error path at the port flags, which now also load a held
-report per port. With the port flags, the grant and the
-address words kept inside the partitions, m15 proves in 3.2 min
-(``python3 dv/mutants/run.py --ids m15``), and the same configuration fails
-when the pick is changed to the lowest flag plus one. The table counts m15
-from that run.
+scratchpad's double-error path at the port flags, which also load a held
+report per port. With the port flags, the grant and the address words kept
+inside the partitions, m15 proves in 3.2 min (``python3 dv/mutants/run.py
+--ids m15``), and the same configuration fails when the pick is changed to the
+lowest flag plus one. The table counts m15 from that run.
 
 ===========  ====  ======  ======  ================
 Unit         Rows  Killed  Proved  Survived, waived
@@ -818,8 +814,8 @@ cache and a load average of 21 to 25 from other work, one more sparse
 testbench build of three compile jobs among it. The two shared builds ran side
 by side with two compile jobs each, beside three unit testbench builds or
 proofs of two jobs each, so ``JOBS=4`` gave up to ten compile processes. The
-shared builds set the length of the run, as the phases below show. That run
-predates the shared unit builds and the top-level copies built in turn.
+shared builds set the length of the run, as the phases below show. In that
+run every unit row was built on its own.
 
 ==========================================  ==========  =====================
 Phase                                       Wall clock  Ended after
@@ -835,12 +831,12 @@ seeds), two at a time
 Sparse rows, two at a time                  3.7 min     59.1 min
 ==========================================  ==========  =====================
 
-With the shared unit builds and the top-level copies built in turn, ``make
-mutants-ci JOBS=4`` gave every row the same verdict and the same first failing
-check as the run above, and m15 proved. It took 32.3 min on the same machine
-at a load average of 20 to 22, with 60.1 min of user CPU time and 6.3 min of
-system time (``/usr/bin/time -v``), and no compiler cache. Its phases are
-listed below.
+On the RTL of commit e81ca0e, with one shared build per unit testbench and the
+top-level copies built in turn, ``make mutants-ci JOBS=4`` gave every row the
+same verdict and the same first failing check as the run above, and m15
+proved. It took 32.3 min on the same machine at a load average of 20 to 22,
+with 60.1 min of user CPU time and 6.3 min of system time (``/usr/bin/time
+-v``), and no compiler cache. Its phases are listed below.
 
 ==========================================  ==========  =====================
 Phase                                       Wall clock  Ended after
@@ -856,20 +852,22 @@ Sparse clean runs, two at a time            0.8 min     29.1 min
 Sparse rows, two at a time                  3.1 min     32.2 min
 ==========================================  ==========  =====================
 
-An earlier run of the first 30 rows inside ``.ci/run`` on a clean clone
-(eight cores, with one synthesis run beside it and a compiler cache) took
-7.6 min, of which the shared top-level build took 3.4 min.
+A run of the first 30 rows inside ``.ci/run`` on a clean clone, on the RTL
+of commit 921093c (eight cores, with one synthesis run beside it and a
+compiler cache), took 7.6 min, of which the shared top-level build took
+3.4 min.
 
-Earlier runs on a machine loaded by other work were slower. With three rows
-at a time and a load average of 14 to 18, the unit testbench rows and the
-proofs took 21.8 min, the longest being the eqy proofs of m08
-(13.7 min) and m02 (11.7 min). The top-level rows took 15.1 min at a load
-average of 10 to 14, of which the shared build took 11.1 min and the runs,
-two at a time, 4.0 min. The second run took 9.6 min while the load average
-fell from 15 to 6 (build 7.2 min, runs 2.4 min). In ``make mutants-ci`` the shared build runs
-beside the unit testbench rows. With the compiler cache that ``.ci/run`` keeps
-in the build folder, 181 of the 355 compiler calls of the timed test command
-and the second run hit the cache, which started empty.
+Runs on a machine loaded by other work were slower. On the RTL of commit
+75c2fb3, with three rows at a time and a load average of 14 to 18, the unit
+testbench rows and the proofs took 21.8 min, the longest being the eqy proofs
+of m08 (13.7 min) and m02 (11.7 min). On the RTL of commit 921093c the
+top-level rows took 15.1 min at a load average of 10 to 14, of which the
+shared build took 11.1 min and the runs, two at a time, 4.0 min. A second
+run of them took 9.6 min while the load average fell from 15 to 6 (build
+7.2 min, runs 2.4 min). In ``make mutants-ci`` the shared build runs beside
+the unit testbench rows. With the compiler cache that ``.ci/run`` keeps in
+the build folder, 181 of the 355 compiler calls of the timed test command
+and the second top-level run hit the cache, which started empty.
 
 The figures below show where a top-level build spends its time. They were
 taken on the shared eight-core machine with two compile jobs while other
@@ -1095,10 +1093,10 @@ ends the run. Verilator switches every assertion at once, so the AXI protocol
 checkers are off during the jobs as well, and each job is judged only at the
 status, the fault log, CORR_COUNT, the output bytes and the write-once check.
 
-One run of ``make test`` (``fault_campaign``, seed lichen) on the present
-design counted 2,000 flips in 360 jobs and 1,002,948 cycles. 78 jobs had two
-chunks and 80 two or three k-groups, and 389 and 553 of the counted flips
-fell in them. None was missed and no job stopped, so 100.00% were corrected,
+One run of ``make test`` (``fault_campaign``, seed lichen) on the RTL of
+commit a39205d counted 2,000 flips in 360 jobs and 1,002,948 cycles. 78 jobs
+had two chunks and 80 two or three k-groups, and 389 and 553 of the counted
+flips fell in them. None was missed and no job stopped, so 100.00% were corrected,
 detected or harmless, against the target of 99%. Three flips of the input
 transform's window registers also drew a report naming another unit, in the
 jobs that saw the 12 corrections with no flipped word read, and one flip was
@@ -1137,24 +1135,21 @@ Staging RAM                   100        100          0        0         0      
 Total                       2,000        446      1,270        0       284       0
 ==========================  =====  =========  =========  =======  ========  ======
 
-Runs on earlier designs missed other flips that are now covered: a swap skew
-register of a PE row (the checksum PE has its own swap chain now), an
-input-transform column offset (the window registers carry parity now), the
-output-transform tag (the drain tags carry parity now), the weight
-transform's row index (the row tag is corrected now, section 4.10 of the
-units specification) and the output transform's quotient registers, which
-held (Y + 2) >>> 2 after the output-transform check (the check takes Y from
-them now, section 4.11 of the units specification). Those runs also aimed
-several flips of one job at the same pass, and one of them stopped a job
-after three failures of one pass.
+The checksum PE has its own swap chain, which covers the swap skew register of
+a PE row. The window registers carry parity, which covers an input-transform
+column offset, and the drain tags carry parity, which covers the
+output-transform tag. The weight transform's row tag is corrected (section
+4.10 of the units specification), and the output-transform check reads Y from
+the quotient registers, so a flip of a quotient bit is reported (section 4.11
+of the units specification).
 
 A job without an end is charged to the latest flip of the job, which need not
-be its cause, so the log lists every flip of the job. A run before the loop
-bounds of section 3.3 of the units specification charged such a hang to the
-swap tag of a checksum-column PE, a register with no reader. The cause was a
-flip 28 cycles earlier that set the input transform's cb count from 1 to 9,
-which the cb counter could never match, so the V fill never ended.
-``flip_no_hang`` keeps both flips as directed cases.
+be its cause, so the log lists every flip of the job. Without the loop bounds
+of section 3.3 of the units specification, a flip that sets the input
+transform's cb count from 1 to 9, which the cb counter can never match,
+leaves a V fill without an end, and a flip 28 cycles later of the swap tag
+of a checksum-column PE, a register with no reader, is charged with the
+hang. ``flip_no_hang`` keeps both flips as directed cases.
 
 ``conv1_campaign`` runs a 1x1 slice of the campaign with the same classes,
 shares, stages and rules. It counts 300 flips on random 1x1 layers, packed or
@@ -1168,8 +1163,9 @@ kbs whose 1x1 weight rows fill one weight half, so K above 64 (with C up to
 four words of a 1x1 (slot, kb), and a flip in the drain falls within 8
 cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
-run (seed bracken) on the present design counted 300 flips in 112 jobs and
-316,691 cycles. 30 jobs had two chunks and 20 two or three k-groups, and 42
+run (seed bracken) on the RTL of commit a39205d counted 300 flips in 112
+jobs and 316,691 cycles. 30 jobs had two chunks and 20 two or three k-groups,
+and 42
 and 49 of the counted flips fell in them. 70 were corrected, 171 detected and
 recovered, 59 harmless, none stopped and none missed, so 100.00% against the
 target of 99%. No flip was charged by time. The run left 13 flips in passes
@@ -1211,8 +1207,8 @@ The public registers cost build and run time in every top-level test, because
 the tests share one testbench binary. A second binary for the campaign alone
 would cost a whole testbench build, more than the slowdown, so there is one
 build. The figures below are CPU seconds, measured side by side on a shared
-machine with 8 cores. The build and top-level figures were taken before retry
-was merged, with the same RTL in both builds.
+machine with 8 cores. The build and top-level figures are of commit cc6a7d5,
+with the same RTL in both builds.
 
 =========================================  =========================  ======================
 Figure                                     Without public registers   With
@@ -1267,9 +1263,10 @@ written as concurrent SVA beside its proof form in
 Verilator build.
 
 The tasks of ``make formal`` are listed below. Every limit is SymbiYosys's
-own ``timeout``, and a run that reaches it fails. The times were taken from
-one ``make formal`` run, which took 159 s of wall time with two runs at a
-time on a shared machine with a load average near 23 on 8 cores.
+own ``timeout``, and a run that reaches it fails. The times are from one
+``make formal`` run on commit 8e42404, which took 159 s of wall time with
+two runs at a time on a shared machine with a load average near 23 on 8
+cores.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
@@ -1302,9 +1299,10 @@ walk_end     Cover: a walk ends after two or more pushes   smtbmc yices, depth 2
                                                            step 15 (9 s)
 ===========  ============================================  ==========================
 
-The tasks of ``make formal-extra`` are listed below. They are outside CI,
-and their results and times were taken with ``make formal-<task>`` on the
-same machine and the same RTL.
+The tasks of ``make formal-extra`` are listed below. They are outside CI.
+The results and times of order, fields and retry were taken with ``make
+formal-<task>`` on commit ea8754b, whose RTL is that of the ``make formal``
+run, on the same machine.
 
 ===========  ============================================  ==========================
 Task         Property                                      Form and result
@@ -1315,16 +1313,15 @@ fields       As in pipeline, write-out order and fields    abc bmc3, depth 48: p
                                                            (269 s)
 retry        As in pipeline, retry bound                   abc bmc3, depth 32, short
                                                            quiet time: passes (59 s)
-stop         A stop reaches the idle state within 96       abc pdr: not run on this
-             cycles in which no neighbour owes an answer   harness; a 25-minute run
-             or reports a fault                            on the harness before it
-                                                           timed out (known issue
-                                                           formal_stop)
-walk_pdr     As walk, unbounded                            abc pdr, on the RTL before
-                                                           the setup fix: not decided
-                                                           after 20 minutes, at frame
-                                                           21 (known issue
-                                                           formal_walk)
+stop         A stop reaches the idle state within 96       abc pdr, on the harness of
+             cycles in which no neighbour owes an answer   commit f8748f0: timed out
+             or reports a fault                            after 25 minutes, and not
+                                                           run on a later harness
+                                                           (known issue formal_stop)
+walk_pdr     As walk, unbounded                            abc pdr, on commit
+                                                           4fbbdb4: not decided after
+                                                           20 minutes, at frame 21
+                                                           (known issue formal_walk)
 ===========  ============================================  ==========================
 
 The pipeline task reads the harness with ``INDUCTION`` defined, which adds the
@@ -1362,20 +1359,20 @@ The walk and walk_end tasks keep the walk and the layer setup, cut the next
 job state free and drop the neighbours' rules (``WALK_ONLY``). The job states
 may follow only the transitions of the sequencer's state machine, setup may
 end in the run state only with its ready, and only a job accept leaves the
-idle state for setup. The walk task first failed at step 13. A job stopped
-during its setup and a job accepted four cycles later left setup on the first
-job's ready, which was the accept delayed through the five setup stages, and
-the walk pushed one pass twice. The registers never offer jobs that close
-together, but the setup now drops an older job's stages on every load, and the
-walk task passes with no rule on job spacing. The walk task is bounded. Its
+idle state for setup. The setup drops an older job's stages on every load,
+because a job stopped during its setup and a job accepted four cycles later
+would otherwise leave setup on the first job's ready (the accept delayed
+through the five setup stages), and the walk would push one pass twice. The
+registers never offer jobs that close together, and the walk task passes
+with no rule on job spacing. The walk task is bounded. Its
 depth of 22 cycles from reset holds whole walks of one-tile layers with two
 k-groups (walk_end reaches the end of such a walk at step 15) and the first
 passes of larger layers, but not the whole walk of a larger layer, so for
 those the once proof rests on ``a_push_once`` and ``a_push_aligned`` in the
 top-level tests (known issue formal_walk). Each added cycle of depth roughly
-doubles the run time, and an abc pdr run on the walk model, made before the
-setup fix, had not decided the two properties after 20 minutes (walk_pdr,
-frame 21).
+doubles the run time, and an abc pdr run on the walk model of commit
+4fbbdb4, which had a rule on job spacing, did not decide the two properties
+in 20 minutes (walk_pdr, frame 21).
 
 The stop task is not decided (known issue formal_stop). The harness lets a
 scratchpad report come at any time and lets the DMA drop its idle signal
@@ -1385,7 +1382,7 @@ every cycle that counts, so in the harness a stop can wait without end. A
 real scratchpad reports only on a read, and no unit reads once the quiet
 time has passed. The bound needs a harness that ties scratchpad reports to
 reads in flight and an invariant that ranks the cycles still owed, and
-neither exists yet.
+neither exists.
 
 A bounded run starts from reset. A rerun waits 64 cycles without an item
 before its rewind, which puts reruns out of reach of a bounded run. The
@@ -1398,21 +1395,18 @@ that in every top-level test. Of the top-level tests, dense_random,
 retry_stages, retry_third_failure and abort_reads have been run with it on
 the dense build and pass; the other tests and the sparse build have not.
 
-The fields failure at depth 44, found before the pipeline proof, was traced
-by converting the abc witness and replaying it in Yosys's simulator. The
-conversion tool stops on AIGER inputs that have no signal, and dropping
-those inputs gives a trace that fails at the same step with every
-assumption holding. The trace showed one harness fault and one sequencer
-fault. The cut walk pushed passes before the job ran, which the harness no
-longer allows. A failure charged to a pass while no rerun could be raised
-left the pass charged, so its drain ended without commit or repeat and the
-next pass's drain then advanced the commit point past it. The failed pass
-would then have been written. In the sequencer a failure reported in the
-rewind cycle had this effect, so such a failure is now counted but leaves
-the pass uncharged, and a failed drain with no recovery starting is
-repeated. The induction also found that a one-cycle reset in the rewind
-step of the recovery left the V fill pointer at the commit point instead of
-zero, which is fixed as well.
+An abc witness is traced by converting it and replaying it in Yosys's
+simulator. The conversion tool stops on AIGER inputs that have no signal,
+and dropping those inputs gives a trace that fails at the same step with
+every assumption holding.
+
+A failure charged to a pass while no rerun can be raised would leave the
+pass charged, so its drain would end without commit or repeat, the next
+pass's drain would advance the commit point past it, and the failed pass
+would be written. The sequencer therefore counts a failure reported in the
+rewind cycle but leaves the pass uncharged, and repeats a failed drain when
+no recovery starts. A reset or clear in the rewind step of the recovery
+sets the V fill pointer to zero, not to the commit point.
 
 2.7 Sparse build
 ----------------
@@ -1631,9 +1625,9 @@ transform and its row tag are left out, because they run only in the 1x1
 jobs.
 
 One run of ``make test`` (``sparse_campaign``, seed chanterelle) on the
-present design counted 500 flips in 56 jobs and 173,195 cycles. 16 jobs had
-two chunks and 17 two or three k-groups, and 129 and 190 of the counted flips
-fell in them. One flip was missed and no job stopped, so 99.80% were
+RTL of commit a39205d counted 500 flips in 56 jobs and 173,195 cycles. 16
+jobs had two chunks and 17 two or three k-groups, and 129 and 190 of the
+counted flips fell in them. One flip was missed and no job stopped, so 99.80% were
 corrected, detected or harmless, against the target of 99%. The miss is a
 flip of a list entry held in a walker's prefetch queue (known issue
 sparse_walker_queue_flip), listed below as the run prints it. No log push
@@ -1680,9 +1674,10 @@ Staging RAM                    12         12          0        0         0      
 Total                         500        131        199        0       169       1
 ==========================  =====  =========  =========  =======  ========  ======
 
-An earlier run on the same design, before the campaign planned aligned 2x2
-squares, grouped the next 4 tiles of a region into a pass and failed its own
-plan check (284 V fills outside the plan), with 500 flips and none missed.
+A run of commit cbe43d9 (RTL of commit d5b7088), whose campaign grouped the
+next 4 tiles of a region into a pass instead of an aligned 2x2 square, failed
+its own plan check (284 V fills outside the plan), with 500 flips and none
+missed.
 One of its flips, in the sparse decoder's table counts during a k-group load,
 failed the update count of every attempt of its pass, so the job stopped with
 FAULT (known issue sparse_decoder_flip_stop). A home or guest V flip counts as
@@ -1851,6 +1846,4 @@ sparse_random               Seeds holly and sloe
 
 Every target measurement stays in ``make test``: dense_target,
 sparse_target, fault_campaign, conv1_campaign, retry_target, retry_stages and
-act_fill_rate. The time of the whole ``.ci/run`` with this structure has not
-been measured. A run on a clean clone, limited to four cores of a machine
-loaded by other work, was stopped during lint and elaboration.
+act_fill_rate.

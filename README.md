@@ -77,23 +77,24 @@ Measured results are filled in by the runs named beside them.
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
 | Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`) |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`) |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`), on the RTL of commit a39205d |
 | Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 96.0% of lines, 96.1% of branches; sparse 96.5% and 95.7%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
-| Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random` (m33 left the table when its line was removed) | `make mutants-ci` |
+| Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random`, and row m33 is retired because its line is gone | `make mutants-ci` |
 | Fill rate, dense build, 16x16x64 to 64, pad 1, memory latency 40 cycles and never stalling: bytes of the read beats between the descriptor and the first write address (activations, weights and parameters), over the cycles from the first to the last of those beats | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle (1,712 read beats in 1,712 cycles) | `make test` (`act_fill_rate`) |
-| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), last run before the sparse build's completion |
-| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), last run before the sparse build's completion |
-| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), last run before the sparse build's completion |
-| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`) |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`) |
-| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), last run before the sparse build's completion |
+| Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), on the RTL of commit f8a0b9a, where `make test` ran it |
+| Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), on the RTL of commit f8a0b9a, where `make test` ran it |
+| Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), on the RTL of commit f8a0b9a, where `make test` ran it |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit a39205d |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`), on the RTL of commit a39205d |
+| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), on RTL that no commit holds, from before commit 461bfda joined the 1x1 units |
 
-The sparse figure was 0.501 before the pass gap was removed and the decoder
-wrote two blocks at a time. Its busy cycle count equals the model's pass
+The sparse figure's busy cycle count equals the model's pass
 work (20,384 cycles), and the rest of its 25,722 cycles (seed larkspur) is
 the k-group load (2,697), the first V fill (9), gaps between passes (513),
 waits for the commit of the pass two back (1,456), other waits (337) and the
-last drain and write-out (327), as `sparse_target` prints them.
+last drain and write-out (327), as `sparse_target` prints them. On the RTL
+of commit 4960e09, whose walkers do not start the next pass together and
+whose decoder writes one block at a time, the figure was 0.501.
 
 A drain repeat runs under the next pass's accumulate and adds no array
 cycles, so its figures only reflect the later write-out of the repeated pass,
@@ -124,7 +125,7 @@ The RAM wrappers tile each array from the ASAP7 macros with the fewest padding b
 
 `make pnr` takes sk_regs and sk_seq, both under 40,000 cells, and the sparse decoder (54,958 cells) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
 
-`make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. It passed on the RTL of the dense and the sparse top, whose netlists are too large for Icarus, and on the synthesized ASAP7 netlist of sk_regs. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
+`make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. `make xprop-regs` passed on the routed ASAP7 netlist of sk_regs from `make pnr-sk_regs` on the RTL of commit 0f06ba7. `make xprop-top-dense` and `make xprop-top-sparse` simulate the RTL of the dense and the sparse top, whose netlists are too large for Icarus, and passed on RTL that is not recorded, of commit 0f06ba7 or of a later commit up to df1d897. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
 
 ## Known issues
 
@@ -153,12 +154,12 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `lint` | Verilator `-Wall` and slang on the dense and the sparse build |
 | `elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `test` | Reference model against onnxruntime, unit tests, top-level tests of the dense build (`test-top-dense`) and of the sparse build (`test-top-sparse`) (`JOBS` runs in parallel, all cores by default). The top-level testbenches are built with line and user coverage (`COV=0` leaves it out) |
-| `test-long` | The information-only layer figures (`rate_c256`, `rate_c512`, `rate_c2048`, `conv1_rate`), `sparse_space_long` and the further seeds of the random tests (outside CI, not yet run in this form) |
+| `test-long` | The information-only layer figures (`rate_c256`, `rate_c512`, `rate_c2048`, `conv1_rate`) and the further seeds of the random tests (outside CI, not run as a whole). `sparse_space_long` belongs to no make target and runs only by hand through `dv/run_tests.py` |
 | `coverage` | The line, branch and cover-point figures per build of the CI runs of `make test`, against 90% of lines and branches; a run that fails as a listed known issue and leaves no coverage file is named and left out |
 | `mutants-ci` | Every row of `dv/mutants/mutants.tsv` against its test, with the tally; the top-level rows of each build share one testbench build and select their fault at run time (`doc/test_plan.rst`, section 2.4) |
 | `mutants` | The same rows, each built on its own copy of the RTL with only its line changed (outside CI, as the cross-check of the shared build) |
 | `mutants-check` | Fails when a row's line is no longer in its unit's RTL |
-| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 159 s of wall time on a shared machine with a load average near 23 |
+| `formal` | SymbiYosys on the sequencer at small sizes (`doc/test_plan.rst`, section 2.6), two runs at a time: pipeline and once proved by k-induction, third proved, reach_third reached, walk bounded at depth 22 and walk_end reached. A failed, undecided or timed-out task (600 s each) fails the target. 159 s of wall time on commit 8e42404, on a shared machine with a load average near 23 |
 | `formal-extra` | The bounded order, fields and retry runs, and the stop-time and unbounded walk tasks, which are not decided (outside CI) |
 | `synth` | ASAP7 synthesis and slow-corner timing per unit (outside CI) |
 | `pnr` | Stock OpenROAD layout of sk_regs, sk_seq and the sparse decoder, and the sign-off check (outside CI) |
