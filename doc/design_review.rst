@@ -117,8 +117,8 @@ The findings are listed below.
        and one activation double error on the dense target layer against two
        passes plus one refetch, and ``retry_stages`` the same on a 12x12x64 to
        64 layer. ``sparse_recovery_cost`` measures the same on the sparse
-       target layer, where the V fill figure still misses the bound (known
-       issue sparse_recovery_cost).
+       target layer, where the V fill transient and the weight bank double
+       error miss the bound (known issue sparse_recovery_cost).
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.

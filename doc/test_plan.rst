@@ -1685,9 +1685,10 @@ harmless when its word was read only for the other codeword, and two bank or
 list flips of one job can meet in one word (known issues
 sparse_campaign_v_word and sparse_campaign_same_word).
 
-``sparse_recovery_cost`` (seed morel) measured 309, 181, 61, 1,911 and 253
+``sparse_recovery_cost`` (seed morel) measures 309, 181, 61, 305 and 253
 added cycles for the V fill, accumulate and drain transients and the weight
-bank and block list double errors, against a bound of 296. It fails for the V
+bank and block list double errors on the RTL of commit 3fe9d0e, against a
+bound of 296. It fails for the V
 fill and the weight bank, as listed in the known issues. ``sparse_space``
 passes on both seeds (stinkhorn and earthstar, 203 s and 230 s of wall time
 on a loaded machine), with its six drawn layers and the format-error checks
