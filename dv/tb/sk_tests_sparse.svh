@@ -77,9 +77,11 @@
   endtask
 
   // Runs one job through the ring set up by sparse_ring and checks its end.
-  // An OK job is checked against the model; a failed one is restarted.
+  // A job expected OK is checked against the model, and a halted queue is
+  // restarted, so the jobs after a failed one still run.
   task sparse_job(sk_layer layer, int unsigned result, output bit ended);
     int unsigned target = (env.ring_tail + 1) % env.ring_entries;
+    int unsigned status;
     int unsigned value;
     int unsigned expected;
 
@@ -90,9 +92,9 @@
 
     expected = result << sk_reg::status_result_shift;
     if (result != sk_reg::result_ok) expected |= sk_reg::status_halted;
-    env.read(sk_reg::status, value);
-    sk_report::check(value == expected, $sformatf(
-                     "%s: STATUS 0x%08h, expected 0x%08h", layer.name, value, expected));
+    env.read(sk_reg::status, status);
+    sk_report::check(status == expected, $sformatf(
+                     "%s: STATUS 0x%08h, expected 0x%08h", layer.name, status, expected));
     expected = (result != sk_reg::result_ok) ? sk_reg::irq_error
              : layer.irq_on_done ? sk_reg::irq_done : 0;
     env.read(sk_reg::irq_status, value);
@@ -101,7 +103,12 @@
     if (value != 0) env.write(sk_reg::irq_status, value);
 
     if (result == sk_reg::result_ok) env.check_job(layer);
-    else env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
+
+    // restart past a failed job
+    if ((status & sk_reg::status_halted) != 0) begin
+      if (result == sk_reg::result_ok) env.write_check.remove(layer);
+      env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
+    end
   endtask
 
   // Reads every error log entry, popping each; 1 when one has the source

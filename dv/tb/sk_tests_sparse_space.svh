@@ -329,10 +329,10 @@
   // -------------------------------------------------------------------------
   // sparse_conv1_limits
   // -------------------------------------------------------------------------
-  // The 1x1 size limits of conv1_limits on the sparse build: one pixel, one
-  // pixel at C = 2,048, rows of 4,096 pixels, C = 2,048 and K = 4,096. The
-  // limits are the requirements' for every build, so each job must end OK
-  // and match the model.
+  // The 1x1 size limits of conv1_limits on the sparse build: one pixel at
+  // C = 5 and at C = 2,048, rows of 4,096 pixels, 5x6 at C = 2,048, and
+  // K = 4,096. The limits are the requirements' for every build, so every
+  // job is expected to end OK and match the model.
   task sparse_conv1_limits();
     int unsigned sizes[7][4] = '{
         '{1, 1, 5, 3},
@@ -343,6 +343,7 @@
         '{3, 2, 3, 4096},
         '{1, 1, 1, 4096}
     };
+    int unsigned job_cycles;
     bit          ended;
 
     if (!sparse_build_needed("sparse_conv1_limits")) return;
@@ -356,5 +357,7 @@
                                                  sizes[i][1], sizes[i][2], sizes[i][3], 0, 0, 0);
       sparse_job(layer, sk_reg::result_ok, ended);
       if (!ended) return;
+      env.read(sk_reg::job_cycles, job_cycles);
+      sk_report::note($sformatf("%s ended: %0d job cycles", layer.name, job_cycles));
     end
   endtask
