@@ -1694,15 +1694,13 @@ sparse_campaign_v_word and sparse_campaign_same_word).
 ``sparse_recovery_cost`` (seed morel) measures 309, 181, 61, 305 and 253
 added cycles for the V fill, accumulate and drain transients and the weight
 bank and block list double errors on the RTL of commit 3fe9d0e, against a
-bound of 296. It fails for the V
-fill and the weight bank, as listed in the known issues. ``sparse_space``
-passes on both seeds (stinkhorn and earthstar, 203 s and 230 s of wall time
-on a loaded machine), with its six drawn layers and the format-error checks
-of section 2.7. In those runs the first two errors left the 8 channels of
-k-group 0 written exactly and the third left 16 and 48 channels of the
-k-groups before the failing stream.
-The other sparse tests added with them (sparse_head_group to
-sparse_conv1_limits in section 2.7) were not run for these figures.
+bound of 296. It fails for the V fill and the weight bank, as listed in the
+known issues. On the RTL of commit d5b7088, ``sparse_space`` passed on both
+seeds (stinkhorn and earthstar, 203 s and 230 s of wall time on a loaded
+machine), with its six drawn layers and the format-error checks of section
+2.7. In those runs the first two errors left the 8 channels of k-group 0
+written exactly and the third left 16 and 48 channels of the k-groups before
+the failing stream.
 
 Every campaign (fault_campaign, conv1_campaign and sparse_campaign) prints
 per class the drawn flips that were not counted and why: not fired (the aim
