@@ -1519,14 +1519,18 @@ sparse_space_long                      Outside CI: 200 to 300 pixels square, 56x
                                        C = 1,024, 12x12 at C = 2,048 and at K = 512,
                                        and a wide 1x1 layer: exact
 sparse_conv1_limits                    The 1x1 size limits of conv1_limits on the
-                                       sparse build, seven jobs in one ring (one
-                                       pixel at C = 5 and at C = 2,048, one and two
-                                       rows of 4,096 pixels, 5x6 at C = 2,048, and
+                                       sparse build, seven jobs run one at a time
+                                       through a ring of three entries (one pixel
+                                       at C = 5 and at C = 2,048, one and two rows
+                                       of 4,096 pixels, 5x6 at C = 2,048, and
                                        K = 4,096 at 3x2 and at one pixel): each
-                                       OK, exact and written once, with the queue
-                                       restarted after a job that fails. The two
-                                       C = 2,048 jobs end with BAD_WEIGHTS (known
-                                       issue sparse_conv1_deep)
+                                       expected OK, exact and written once, and the
+                                       queue is restarted after a job that ends
+                                       HALTED. The two C = 2,048 jobs end with
+                                       BAD_WEIGHTS and fail their STATUS,
+                                       IRQ_STATUS and output checks (known issue
+                                       sparse_conv1_limits.enoki, caused by
+                                       sparse_conv1_deep)
 sparse_recovery_cost (DR-8, DR-20)     Sparse target layer, memory latency 40 and no
                                        backpressure: a V write flip, a partial sum
                                        flip, a staging, weight bank and block list
