@@ -32,10 +32,10 @@ The findings are listed below.
        block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
      - ``sparse_target`` runs the target layer with 410 of 1,024 blocks
        stored at random places on three seeds and fails above 0.5 of the
-       dense cycles. On the RTL of commit 4960e09 it measured 0.501, and
-       0.56 to 0.62 with the guest bitmaps cleared, so the guests do what
-       the fix claims. The README gives its figures with and without the
-       guest bitmaps.
+       dense cycles. On the RTL of commit 4960e09 it measured 0.501
+       (``make test``), and 0.56 to 0.62 with the guest bitmaps cleared,
+       so the guests do what the fix claims. The README gives its figures
+       with and without the guest bitmaps.
    * - DR-2
      - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
        oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
@@ -118,7 +118,7 @@ The findings are listed below.
        passes plus one refetch, and ``retry_stages`` the same on a 12x12x64 to
        64 layer. ``sparse_recovery_cost`` measures the same on the sparse
        target layer, where the V fill transient and the weight bank double
-       error miss the bound (known issue sparse_recovery_cost).
+       error miss the bound (known issue sparse_recovery_cost.morel).
    * - DR-9
      - A flipped kb bit in a sparse block-list entry sends later blocks to the
        wrong accumulator slot, and both slots still meet the lane relation.
@@ -289,7 +289,8 @@ The findings are listed below.
        a double error falls back to a reload.
      - The decoder's unit testbench (rebuilt lists, fallbacks, rebuild time).
        sparse_retry places a list double error at the top level.
-       ``sparse_recovery_cost`` measures 253 added cycles on the target layer
+       ``sparse_recovery_cost`` (``make test``, seed morel) measured 253
+       added cycles on the target layer on the RTL of commit 3fe9d0e,
        against the bound of 296.
    * - DR-21
      - The planned wrap test (C = 2,048, V = -512, U = -2,048 on every
@@ -307,9 +308,6 @@ The findings are listed below.
        lanes of 2^30 or more in magnitude, no report and exact staging
        words. ``sparse_wrap`` (``make test``) splits the lane's blocks
        between home and guest, 2^30 on each, at the top level.
-       ``make formal`` proves that a third failure stops the job (task third)
-       and, by k-induction, the retry bound at the commit point (task
-       pipeline).
 
 2 Smaller corrections
 =====================

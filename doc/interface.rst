@@ -360,8 +360,8 @@ Order  Condition for failure                                                Stat
 4      WT_ADDR or PAR_ADDR not a multiple of 32                             0x04
 5      IN_PIX_STRIDE below C, OUT_PIX_STRIDE below K, IN_ROW_STRIDE below   0x05
        W x IN_PIX_STRIDE, or OUT_ROW_STRIDE below Wo x OUT_PIX_STRIDE
-6      A layer within the limits that this version does not run (section    0x06
-       8). No descriptor fails this check in this version
+6      A layer within the limits that the block does not run (section 8).   0x06
+       No descriptor fails this check
 =====  ===================================================================  ======
 
 The products in check 5 are exact. A pixel stride of 2^16 bytes or more is
@@ -781,8 +781,8 @@ the array with the most blocks in that chunk, so the 56 x 56 x 64 to 64 layer
 with every array at 25 or 26 blocks per pass counts 196 x 26 x 4 = 20,384
 busy cycles.
 
-8 Limits of this version
-========================
+8 Limits
+========
 
 The layer limits are H and W from 1 to 4,096 (at least 3 for OP 0), C from 1
 to 2,048 and K from 1 to 4,096. The dense build runs 3x3 and 1x1 layers over

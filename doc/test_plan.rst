@@ -331,7 +331,9 @@ dv/unit/sparse_dec                     Sparse decoder against streams packed by 
 2.3 Top-level tests
 -------------------
 
-The top-level tests are listed below (``make test-top``).
+The top-level tests of the dense build are listed below. ``make test-top``
+runs every one of them except rate_c256, rate_c512, rate_c2048 and
+conv1_rate, which run in ``make test-long`` only (section 4).
 
 =====================================  ===============================================
 Test                                   Checks
@@ -351,6 +353,133 @@ act_fill_rate                          A read beat in every cycle, 32 bytes per 
 reset_mid                              Reset in mid-traffic on reads and on writes,
                                        an AXI4-Lite access in the first cycle after
                                        reset, then a full job
+ring_wrap                              Rings of 2, 3 and 5 entries, each running twice
+                                       its size plus one random jobs with the ring
+                                       refilled as the head moves, and RING_SIZE and
+                                       RING_BASE changed while the queue is idle. In
+                                       the ring of 5, a full ring written with RUN
+                                       clear starts nothing until RUN is set,
+                                       RING_BASE moves while a long job runs, and a
+                                       job with a bad size halts the queue with jobs
+                                       behind it until RESTART. Each end is checked
+                                       for STATUS, JOB_COUNT, IRQ_STATUS and the
+                                       output. Every descriptor is fetched once, from
+                                       its own slot, in ring order, in the rings of 3
+                                       and 5 some RING_TAIL writes land during a job,
+                                       and the drained ring starts nothing
+irq_status                             DONE pending with the enables clear raises irq
+                                       only once enabled. IRQ_STATUS is
+                                       write-one-to-clear, and writes of 0, of ERROR,
+                                       of the reserved bits and with byte 0's strobe
+                                       clear leave DONE set. A job without IRQ_ON_DONE
+                                       sets nothing. A bad OP, a read SLVERR, a write
+                                       DECERR, ABORT and a RAM double error each raise
+                                       ERROR alone and halt the queue with a job
+                                       waiting, and ERROR is cleared before or after
+                                       RESTART. RESTART while not halted changes
+                                       nothing. RUN cleared during a job lets that job
+                                       end and holds the next two until RUN is set
+error_log                              Two single-bit RAM flips: OK, CORR_COUNT 2 on
+                                       two reads, an empty log, no suspect, and
+                                       CORR_COUNT cleared by a write. A double error
+                                       put back after every write in an activation
+                                       word, a weight row and a staging word (of the
+                                       first and of the second pass): FAULT, three log
+                                       entries with source, tile and syndrome,
+                                       SUSPECT, no byte of the failing pass and the
+                                       committed passes exact and once, and ERRLOG_POP
+                                       empties the log. 17 bus errors: 16 entries kept
+                                       in order with ERR_ADDR, the last dropped with
+                                       OVERFLOW, which clears only on a write of 1 to
+                                       its own bit. Then a clean job with an empty log
+                                       and CORR_COUNT 0 (DR-3)
+queue_meet                             Register writes that meet a job: IRQ_ENABLE
+                                       written during a job, and TIMEOUT lowered
+                                       during one (TIMEOUT, BUS_BUSY clearing, no log
+                                       entry). ABORT while idle, twice in one job (one
+                                       ABORTED), while halted and during the stop of a
+                                       bus error (the bus error stays the result).
+                                       RING_TAIL written 0 to 80 cycles after a
+                                       descriptor fetch (21 delays): every job fetched
+                                       once, in order, and exact. ERRLOG_STATUS and
+                                       the oldest entry read while an entry is pushed,
+                                       and ERRLOG_POP 0 to 50 cycles after an error
+                                       beat (20 delays): the new entry is always kept.
+                                       RESTART during a job is ignored
+header_sync                            include/sk_regs.h against the interface
+                                       specification: register names and offsets,
+                                       constants and descriptor packing. The whole 4
+                                       KB register space is read after reset, after
+                                       writes to every read-write register, after a
+                                       job with a corrected error, a bus error and a
+                                       FAULT, and after a second reset: each header
+                                       register holds its expected value and every
+                                       other offset reads 0
+bus_errors                             SLVERR and DECERR on an activation read in the
+                                       last region, a weight read of the second
+                                       k-group and a write of a pass in mid-layer: the
+                                       bus status, ERR_ADDR of the first failing
+                                       burst, a first log entry of source 24 and kind
+                                       6, the status within the stop bound of the
+                                       error response with nothing outstanding, and
+                                       written bytes exact and once in whole passes in
+                                       order. Then a clean job
+timeouts                               TIMEOUT 2,000 with a read burst dropped in the
+                                       first fill, WREADY held low from the start, and
+                                       AWREADY held low after the first write
+                                       response: TIMEOUT with BUS_BUSY, 1,998 to 2,064
+                                       cycles after the last bus activity, and no log
+                                       entry. A job pushed with RESTART waits, with no
+                                       read, while BUS_BUSY is set, and runs OK and
+                                       exact after a reset (dropped read) or once the
+                                       memory answers and BUS_BUSY clears. Written
+                                       bytes exact and once (DR-4)
+abort_reads                            ABORT with reads in flight (read latency 60 to
+                                       120), in the first fill and in mid-layer once a
+                                       write has been answered: ABORTED within the
+                                       stop bound, nothing outstanding at the status,
+                                       read data still taken after the abort, no write
+                                       in the first case and at least one whole pass
+                                       written in the second, written bytes exact and
+                                       once in whole passes in order. Then a clean job
+edge_shapes                            14 3x3 layers of edge sizes, pad 0 and 1,
+                                       through a ring of 3 entries: H and W from 1 to
+                                       33 (one pixel, one row, one column), C of 1 to
+                                       512 and K of 1 to 200, mostly not multiples of
+                                       8, and pixel strides above C and K except on
+                                       every fourth layer. Each OK and exact with its
+                                       interrupt
+no_hang                                12 random jobs (``+JOBS=`` sets the count),
+                                       each with one random event: none, a read error
+                                       in the input, weights or parameters, a write
+                                       error, or ABORT 20 to 4,000 cycles after the
+                                       start. The result is one that the first event
+                                       allows, the status comes within the stop bound
+                                       of that event (or the job bound) with nothing
+                                       outstanding, ERR_ADDR names a bus error, and
+                                       the output is exact, or written exact and once
+                                       in whole passes
+fault_last_tile                        Four passes of 8 tiles (8x16x20 to 20, pad 1)
+                                       with write responses after 400 cycles, so the
+                                       third pass still writes while the last one
+                                       drains: a staging double error and an
+                                       accumulator double error in the last tile, and
+                                       a partial sum flip in the last accumulate, each
+                                       in its own job with writes outstanding. Each
+                                       logged with its source, kind and syndrome, the
+                                       RAM errors with their tile, OK and exact after
+                                       a retry of the pass, and no suspect (DR-2,
+                                       DR-3)
+ram_double_errors                      One double error per RAM on 8x16x20 to 20, pad
+                                       1 (four passes, CB 3, KB 3), each in its own
+                                       job: an activation word after the fill, a V
+                                       word and an accumulator word of the last pass,
+                                       a weight row before the last pass reads it, a
+                                       staging word before its check and a parameter
+                                       word after the fill. Each logged with its
+                                       source (16 to 21), kind 5, tile and syndrome,
+                                       CORR_COUNT 0, OK and exact after the refetch or
+                                       rerun, and no suspect (DR-3, DR-10, DR-15)
 spad_two_dbe                           An activation word read by a V fill and an
                                        accumulator word read by a drain, both with a
                                        double error in the same cycle: OK, exact
@@ -656,13 +785,14 @@ not yet accepted, fails.
 2.4 Mutants
 -----------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs:
-one-line RTL faults drawn once with shuf (seed kestrel) across the seven built
-units, 15 in control logic and 15 in datapath. ``dv/mutants/draw.py`` lists and
-classifies the candidate lines and picks each fault from its fixed operator
-list. ``dv/mutants/run.py`` applies each fault to a copy under the build folder
-and runs its test. The test is a unit testbench, a top-level test on all of its
-seeds, or an eqy proof (``eqy:<row>``, configured in ``dv/mutants/eqy``) that
+The mutant table ``dv/mutants/mutants.tsv`` holds 36 deliberate test bugs,
+each a one-line RTL fault. Rows m01 to m30 were drawn once with shuf (seed
+kestrel) across the seven built units, 15 in control logic and 15 in
+datapath, and the later draws below add the others. ``dv/mutants/draw.py``
+lists and classifies the candidate lines and picks each fault from its fixed
+operator list. ``dv/mutants/run.py`` applies each fault to a copy under the
+build folder and runs its test. The test is a unit testbench, a top-level
+test on all of its seeds, or an eqy proof (``eqy:<row>``, configured in ``dv/mutants/eqy``) that
 the clean and the mutated unit are equivalent. A failing test, including the
 cycle watchdog and the bound assertions, kills the mutant. A build error or a
 wall-clock time-out does not, and neither does an eqy run that ends without
@@ -791,9 +921,10 @@ every row of the table. In that run the proof of m15 failed on two partitions
 (``held_addr_reg`` and ``err_addr_next``), because its configuration cut the
 scratchpad's double-error path at the port flags, which also load a held
 report per port. With the port flags, the grant and the address words kept
-inside the partitions, m15 proves in 3.2 min (``python3 dv/mutants/run.py
---ids m15``), and the same configuration fails when the pick is changed to the
-lowest flag plus one. The table counts m15 from that run.
+inside the partitions, as in the configuration of commit ff35dda, m15 proved
+in 3.2 min on the same RTL (``python3 dv/mutants/run.py --ids m15``), and the
+same configuration fails when the pick is changed to the lowest flag plus
+one. The table counts m15 from that run.
 
 ===========  ====  ======  ======  ================
 Unit         Rows  Killed  Proved  Survived, waived
@@ -866,11 +997,14 @@ shared build took 11.1 min and the runs, two at a time, 4.0 min. A second
 run of them took 9.6 min while the load average fell from 15 to 6 (build
 7.2 min, runs 2.4 min). In ``make mutants-ci`` the shared build runs beside
 the unit testbench rows. With the compiler cache that ``.ci/run`` keeps in
-the build folder, 181 of the 355 compiler calls of the timed test command
-and the second top-level run hit the cache, which started empty.
+the build folder, 181 of the 355 compiler calls of the timed ``.ci/run`` and
+the second top-level run, both on the RTL of commit 921093c, hit the cache,
+which started empty.
 
-The figures below show where a top-level build spends its time. They were
-taken on the shared eight-core machine with two compile jobs while other
+The figures below show where a top-level build spent its time on commit
+54b3355 (the RTL of commit 921093c), whose build joined Verilator's output
+into unity files. The present build compiles file by file (section 4). They
+were taken on the shared eight-core machine with two compile jobs while other
 work kept the load average between 10 and 16, so they are well above those of
 an idle machine. Only the clean build started near idle (load 0.2, rising to
 12 while it ran).
@@ -887,14 +1021,14 @@ rows, C++ at -O1                                   time), C++ 7.7 min
 =====================================  ==========  ================================
 
 Verilator inlines all of the RTL into its root module except ``sk_array``,
-which holds public registers for the fault campaign. It then joins its 137
-output files into as many unity files as there are compile jobs, here two for
-the evaluation code and two for the setup code. In the clean build these took
-443 s, 438 s, 150 s and 98 s, the runtime library 48 s and the precompiled
-headers 17 s. A one-line change alters every unity file, so ccache can reuse
-only the runtime library and a few small files, and a build per row costs as
-much as a clean build.
-The options below were weighed.
+which holds public registers for the fault campaign. In that build it joined
+its 137 output files into as many unity files as there were compile jobs,
+two for the evaluation code and two for the setup code. In the clean build
+these took 443 s, 438 s, 150 s and 98 s, the runtime library 48 s and the
+precompiled headers 17 s. A one-line change altered every unity file, so
+ccache could reuse only the runtime library and a few small files, and a
+build per row cost as much as a clean build.
+The options below were weighed on that build.
 
 =====================================  ================================================
 Option                                 Result
@@ -1103,8 +1237,9 @@ jobs that saw the 12 corrections with no flipped word read, and one flip was
 charged by time. The run left 46 flips in passes discarded or rerun for
 another flip and 60 RAM flips whose word was not read again out of the count.
 It took 176 s of processor time, against 131 s for the draw of one chunk and
-one k-group per pass (410 jobs, 773,813 cycles), because a flip in a deeper
-pass costs more cycles. The table gives the classes per site class.
+one k-group per pass (410 jobs, 773,813 cycles, on RTL that is not recorded,
+of commit d5b7088 or of a later commit up to a39205d), because a flip in a
+deeper pass costs more cycles. The table gives the classes per site class.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1171,8 +1306,9 @@ recovered, 59 harmless, none stopped and none missed, so 100.00% against the
 target of 99%. No flip was charged by time. The run left 13 flips in passes
 rerun for another flip and 13 RAM flips whose word was not read again out of
 the count. It took 55 s of processor time, against 45 s for the draw of one
-chunk and one k-group per pass (82 jobs, 289,943 cycles). The table gives the
-classes.
+chunk and one k-group per pass (82 jobs, 289,943 cycles, on RTL that is not
+recorded, of commit d5b7088 or of a later commit up to a39205d). The table
+gives the classes.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1208,7 +1344,9 @@ the tests share one testbench binary. A second binary for the campaign alone
 would cost a whole testbench build, more than the slowdown, so there is one
 build. The figures below are CPU seconds, measured side by side on a shared
 machine with 8 cores. The build and top-level figures are of commit cc6a7d5,
-with the same RTL in both builds.
+with the same RTL in both builds. They come from the testbench build and the
+top-level test list of ``make test-top`` of that commit, with
+``dv/tb/sk_campaign.vlt`` and, built by hand, without it.
 
 =========================================  =========================  ======================
 Figure                                     Without public registers   With
@@ -1438,7 +1576,7 @@ sparse_dense_equal                     U = (2G) g (2G)^T of random filters, once
                                        convolution and to the sparse model
 sparse_conv1                           1x1 layers with C up to 200 and K up to 72
                                        (several chunks and k-groups) against the
-                                       dense model; also runs on the dense build
+                                       dense model
 sparse_format                          The three stream errors, each in the second
                                        k-group: status 0x07 and HALTED, nothing of
                                        the failing k-group or later written, the
@@ -1641,7 +1779,8 @@ named a site other than the flipped one, and no flip was charged by time. The
 run left 22 flips in passes rerun for another flip and 34 RAM flips whose
 word was not read again out of the count. It took 30 s of processor time,
 against 17 s for the draw of one chunk and one k-group per pass (53 jobs,
-93,639 cycles). The table gives the classes.
+93,639 cycles, on RTL that is not recorded, of commit d5b7088 or of a later
+commit up to a39205d). The table gives the classes.
 
 ::
 
@@ -1759,8 +1898,8 @@ sk_secded_word.v 21 to 32   Both   check_bits, for the lane and tail widths
 
 The cover points are cover properties in bound checkers. Those below were
 added for the corner cases of the requirements and of section 2.3. The
-checkers of the cluster and the array hold five more (c_fast_return,
-c_err_lane, c_err_vpar, c_err_tag and c_load_at_swap).
+checkers of the cluster and the array hold six more (c_fast_return,
+c_err_lane, c_err_vpar, c_err_tag, c_load_at_swap and c_sw_waiting).
 
 ===================  ====================================================
 Cover point          Event
@@ -1809,9 +1948,11 @@ Sparse    50    853 of 884,     1,590 of 1,662  21 of 28
 ========  ====  ==============  ==============  ===================
 
 The cover points never hit are listed in the known issues
-(cover_points_unhit). Instrumentation adds about a third to the compile time
-of a top-level testbench and about 30% to its run time, which is less than a
-second build and a second run of the CI lists would cost.
+(cover_points_unhit). Instrumentation added about a third to the compile
+time of a top-level testbench and about 30% to its run time (the testbench
+of ``make test-top``, built and run with and without coverage on RTL that is
+not recorded, of commit ff57eb8 or of a later commit up to 523ddd0), which
+is less than a second build and a second run of the CI lists would cost.
 
 4 Continuous integration
 ========================
@@ -1850,5 +1991,5 @@ sparse_random               Seeds holly and sloe
 ==========================  ===================================================
 
 Every target measurement stays in ``make test``: dense_target,
-sparse_target, fault_campaign, conv1_campaign, retry_target, retry_stages and
-act_fill_rate.
+sparse_target, fault_campaign, conv1_campaign, sparse_campaign, retry_target,
+retry_stages, sparse_recovery_cost, act_refetch_deep and act_fill_rate.

@@ -1019,8 +1019,8 @@ writes. By then the word has left the held write for the RAM, so the check
 reads the RAM itself. A read-back after the last write would add 256 cycles
 to every 1x1 pass, against 512 cycles of array work for 8 cbs. The
 interleaved read-back adds only its tail, and a drain of 8 slots and 8 kbs
-takes 535 cycles from the cycle after the command is taken to ``dr_done``
-(``make test-unit``, ``dv/unit/out``). 3x3 drains keep the read-back after the last write. A double error in the check, a lane relation failure in a
+took 535 cycles from the cycle after the command is taken to ``dr_done`` on
+the RTL of commit 43567ab (``make test-unit``, ``dv/unit/out``). 3x3 drains keep the read-back after the last write. A double error in the check, a lane relation failure in a
 drained word, an update count differing from ``dr_cnt_expect`` or a failed
 address or tag check (section 3.3) is reported on ``out_err_*`` before
 ``dr_done``. The parameter read of an item comes 5 cycles
@@ -1157,9 +1157,9 @@ of one array must never be presented in the same cycle, because the held write
 would be lost. The sequencer meets this by loading a k-group only while no pass
 of it reads the banks.
 
-A double error on the new RAMs is reported as follows. In the order given
-above, the weight banks take the place of the weight RAM and the block lists
-follow it.
+A double error on the sparse build's RAMs is reported as follows. In the
+order given above, the weight banks take the place of the weight RAM and the
+block lists follow it.
 
 ============  ======  ==============  ===================  ==================
 RAM           Source  Bits 31:24      Bits 23:16           Bits 15:0
@@ -1171,9 +1171,9 @@ Block list    27      Array           0                    Entry index
 ============  ======  ==============  ===================  ==================
 
 The V double error carries the half, and the weight bank and block list report
-half 0. Corrections on the new ports are counted on ``corr_inc`` with the
-others. The count keeps its 5 bits and saturates at 31 in one cycle, as in
-the dense build.
+half 0. Corrections on the sparse build's ports are counted on ``corr_inc``
+with the others. The count keeps its 5 bits and saturates at 31 in one cycle,
+as in the dense build.
 
 4.13 Fault reports
 ------------------
@@ -1332,9 +1332,9 @@ pass 2^40 is not read at all.
 
 The decoder's runs go through the weight slot of the DMA's read arbiter. The
 weight fill and the decoder alternate within the slot, and the slot alternates
-with activation bursts as before, so in the dense build, where the decoder
-never requests, the arbitration is unchanged. A run is split into bursts of up
-to 16 beats that never cross 4 KB. While ``dma_stop`` is high, and until the
+with activation bursts. In the dense build the decoder never requests, so
+the slot serves the weight fill alone. A run is split into bursts of up to 16
+beats that never cross 4 KB. While ``dma_stop`` is high, and until the
 beats of abandoned runs have been dropped, ``sd_rd_ready`` is low.
 
 4.14.1 Load rate and rebuild time
@@ -1342,9 +1342,11 @@ beats of abandoned runs have been dropped, ``sd_rd_ready`` is low.
 
 The figures below come from the decoder's unit testbench (``make
 test-unit``, ``dv/unit/sparse_dec``, seed oak), with a memory that never
-stalls for the load rate. The bus bound of the load is 1,226 cycles. Most of
-the rest is the first phase, whose table reads depend on each other and are
-not overlapped with the block writes.
+stalls for the load rate. The load rate and the rebuild time were measured
+on the RTL of commit f147f53 and the refetch time on that of commit e98376f.
+The bus bound of the load is 1,226 cycles. Most of the rest is the first
+phase, whose table reads depend on each other and are not overlapped with the
+block writes.
 
 =====================================================  =========================
 Figure                                                 Measured

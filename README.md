@@ -41,7 +41,8 @@ and one level interrupt reports completion and errors.
   Every chunk command carries a tag that returns with its done, so a
   dropped command is found at the next done.
   The home and guest V of an array share one RAM word. 1x1 layers take
-  dense int8 weights in this build.
+  dense int8 weights in this build and run with C up to 512 (known issue
+  sparse_conv1_deep).
 - Z-Morton region and sub-block order, double-buffered activation, weight, V,
   accumulator and staging halves, and a four-stage pass pipeline (V fill,
   accumulate, drain, write) with commit and retire points.
@@ -84,7 +85,7 @@ Measured results are filled in by the runs named beside them.
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), on the RTL of commit f8a0b9a, where `make test` ran it |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), on the RTL of commit f8a0b9a, where `make test` ran it |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), on the RTL of commit f8a0b9a, where `make test` ran it |
-| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit a39205d |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group, of 3 to 11 for two chunks and two k-groups, and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit a39205d |
 | Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`), on the RTL of commit a39205d |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), on RTL that no commit holds, from before commit 461bfda joined the 1x1 units |
 
@@ -165,10 +166,11 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `pnr` | Stock OpenROAD layout of sk_regs, sk_seq and the sparse decoder, and the sign-off check (outside CI) |
 | `xprop`, `netlist-sim`, `macros` | Reset from X in Icarus, a top-level test on a word-level netlist, and the macro count of the RAM wrappers (outside CI) |
 
-The top-level testbench simulates about 10,000 clock cycles per second on one
-core, so `make test` runs its top-level tests side by side. Each top-level
-testbench takes 15 to 30 minutes to compile, most of it one compile unit of
-the arrays.
+The top-level testbench simulated about 10,000 clock cycles per second on one
+core on the RTL of commit 30080d5 (`rate_c2048` of `make test`, about 650,000
+cycles in about a minute), so `make test` runs its top-level tests side by
+side. A top-level testbench build takes a few minutes, because its C++ is
+compiled file by file (`doc/test_plan.rst`, section 4).
 
 ## Documents
 
