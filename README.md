@@ -76,7 +76,7 @@ Measured results are filled in by the runs named beside them.
 | Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 to 0.489 (25,721 to 25,727 cycles on three seeds); 0.52 to 0.58 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
 | Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
 | Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
-| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost) | `make test` (`sparse_recovery_cost`), on the RTL of commit 3fe9d0e |
+| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost.morel) | `make test` (`sparse_recovery_cost`), on the RTL of commit 3fe9d0e |
 | Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
 | Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`), on the RTL of commit a39205d |
 | Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 96.0% of lines, 96.1% of branches; sparse 96.5% and 95.7%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
