@@ -290,7 +290,7 @@ The findings are listed below.
      - The decoder's unit testbench (rebuilt lists, fallbacks, rebuild time).
        sparse_retry places a list double error at the top level.
        ``sparse_recovery_cost`` (``make test``, seed morel) measured 253
-       added cycles on the target layer on the RTL of commit 3fe9d0e,
+       added cycles on the target layer on the RTL of commit 5b52450,
        against the bound of 296.
    * - DR-21
      - The planned wrap test (C = 2,048, V = -512, U = -2,048 on every

@@ -1240,6 +1240,7 @@ It took 176 s of processor time, against 131 s for the draw of one chunk and
 one k-group per pass (410 jobs, 773,813 cycles, on RTL that is not recorded,
 of commit d5b7088 or of a later commit up to a39205d), because a flip in a
 deeper pass costs more cycles. The table gives the classes per site class.
+The run of commit 5b52450 gives the same counts and the same table.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1308,7 +1309,8 @@ rerun for another flip and 13 RAM flips whose word was not read again out of
 the count. It took 55 s of processor time, against 45 s for the draw of one
 chunk and one k-group per pass (82 jobs, 289,943 cycles, on RTL that is not
 recorded, of commit d5b7088 or of a later commit up to a39205d). The table
-gives the classes.
+gives the classes. The run of commit 5b52450 gives the same counts and the
+same table.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1784,7 +1786,8 @@ run left 22 flips in passes rerun for another flip and 34 RAM flips whose
 word was not read again out of the count. It took 30 s of processor time,
 against 17 s for the draw of one chunk and one k-group per pass (53 jobs,
 93,639 cycles, on RTL that is not recorded, of commit d5b7088 or of a later
-commit up to a39205d). The table gives the classes.
+commit up to a39205d). The table gives the classes. The run of commit 5b52450
+gives the same counts, the same table and the same miss.
 
 ::
 
@@ -1836,7 +1839,7 @@ sparse_campaign_v_word and sparse_campaign_same_word).
 
 ``sparse_recovery_cost`` (seed morel) measures 309, 181, 61, 305 and 253
 added cycles for the V fill, accumulate and drain transients and the weight
-bank and block list double errors on the RTL of commit 3fe9d0e, against a
+bank and block list double errors on the RTL of commit 5b52450, against a
 bound of 296. It fails for the V fill and the weight bank, as listed in the
 known issues. On the RTL of commit d5b7088, ``sparse_space`` passed on both
 seeds (stinkhorn and earthstar, 203 s and 230 s of wall time on a loaded
@@ -1935,8 +1938,8 @@ c_walk_addr_fail     The walker's weight or V address check fails
 3.3 Results
 -----------
 
-The figures below come from the CI runs of ``make test`` on a clean clone,
-read by ``make coverage``. A run that fails only as its known issue lists
+The figures below come from the runs of ``make test`` in a clean-clone
+``.ci/run`` of commit 5b52450, read by ``make coverage``. A run that fails only as its known issue lists
 (section 1) stops before it writes a coverage file, so ``make coverage``
 judges its log in the same way and names it and leaves it out:
 retry_dropped_first in both builds, and sparse_conv1_limits and

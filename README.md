@@ -72,28 +72,30 @@ Measured results are filled in by the runs named beside them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`) |
-| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 to 0.489 (25,721 to 25,727 cycles on three seeds); 0.52 to 0.58 with the guest bitmaps cleared, as information | `make test` (`sparse_target`) |
-| Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`) |
-| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`) |
-| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost.morel) | `make test` (`sparse_recovery_cost`), on the RTL of commit 3fe9d0e |
-| Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`) |
-| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`), on the RTL of commit a39205d |
-| Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 96.0% of lines, 96.1% of branches; sparse 96.5% and 95.7%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage` |
-| Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random`, and row m33 is retired because its line is gone | `make mutants-ci` |
-| Fill rate, dense build, 16x16x64 to 64, pad 1, memory latency 40 cycles and never stalling: bytes of the read beats between the descriptor and the first write address (activations, weights and parameters), over the cycles from the first to the last of those beats | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle (1,712 read beats in 1,712 cycles) | `make test` (`act_fill_rate`) |
+| Dense 56x56x64 to 64, pad 1: multiplier utilization (50,176 busy cycles over job cycles, memory read and write latency 40 cycles) | at least 85% | 95.3% (52,660 cycles) | `make test` (`dense_target`), on the RTL of commit 5b52450 |
+| Sparse build, 56x56x64 to 64, pad 1, 60% of all 8x8 blocks zero at random places with no per-position quota, memory latency 40 cycles: job cycles against the dense build's 52,660 on the same layer | at most 0.5 | 0.488 to 0.489 (25,721 to 25,727 cycles on three seeds); 0.52 to 0.58 with the guest bitmaps cleared, as information | `make test` (`sparse_target`), on the RTL of commit 5b52450 |
+| Recovery cost, dense 56x56x64 to 64, pad 1 (98 passes of 512 array cycles, memory latency 40 cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by an activation double error, each in its own job against a clean job | at most two passes plus one refetch (2 x 512 + 88 = 1,112 cycles, the refetch bounded by the latency, 32 beats and 16 cycles) | 691, 257, -43 and 718 | `make test` (`retry_target`), on the RTL of commit 5b52450 |
+| Recovery cost, 12x12x64 to 64, pad 1 (five passes of 512 array cycles, as above) | at most 1,112 cycles, as above | 684, 307, 5 and 412 | `make test` (`retry_stages`), on the RTL of commit 5b52450 |
+| Recovery cost, sparse target layer (196 passes of 104 array cycles, no backpressure): cycles added by one transient in V fill, accumulate and drain, and by a weight bank and a block list double error | at most two passes plus one refetch (2 x 104 + 88 = 296 cycles) | 309, 181, 61, 305 and 253 (seed morel), missed for V fill and the weight bank (known issue sparse_recovery_cost.morel) | `make test` (`sparse_recovery_cost`), on the RTL of commit 5b52450 |
+| Recovery cost of an activation double error, 8x8x2,048 to 64, pad 1 (whole-pixel refetch) | at most two passes plus one refetch (2 x 4,608 + 1,080 = 10,296 cycles) | 3,094 | `make test` (`act_refetch_deep`), on the RTL of commit 5b52450 |
+| Fault campaign: 2,000 random single-bit flips during jobs in array registers, transform pipelines and RAM words, corrected, detected or leaving the output unchanged. Random 3x3 layers, 65% with H and W of 6 to 24 and C and K up to 24 (one chunk and one k-group per pass), and with H and W of 8 to 20, 15% with C of 65 to 96 and K up to 16 (two chunks), 10% with C up to 16 and K of 65 to 136 (two or three k-groups) and 10% with C of 65 to 80 and K of 57 to 64 (two chunks and two k-groups, H and W up to 14), and two 56x56x64 to 64 jobs | at least 99% | 100.00% (446 corrected, 1,270 detected and recovered, 284 harmless, none stopped or missed; 389 flips in layers of two chunks, 553 in layers of two or three k-groups) | `make test` (`fault_campaign`), on the RTL of commit 5b52450 |
+| Coverage of the CI runs, dense and sparse build: lines and branches of the RTL | at least 90% of each | dense 96.0% of lines, 96.1% of branches; sparse 96.5% and 95.7%; cover properties never hit are listed (known issue cover_points_unhit) | `make coverage`, on the RTL of commit 5b52450 |
+| Mutants killed | every row killed, or proved equivalent (at most two waived) | 31 killed, 4 proved equivalent (m02, m08, m15, m39), 1 waived (m01); m34 to m38 are killed by `sparse_random`, and row m33 is retired because its line is gone | `make mutants-ci`, on the RTL of commit 5b52450 |
+| Fill rate, dense build, 16x16x64 to 64, pad 1, memory latency 40 cycles and never stalling: bytes of the read beats between the descriptor and the first write address (activations, weights and parameters), over the cycles from the first to the last of those beats | the bus rate, 32 bytes per cycle | 32.0 bytes per cycle (1,712 read beats in 1,712 cycles) | `make test` (`act_fill_rate`), on the RTL of commit 5b52450 |
 | Dense 28x28x256 to 256, pad 1: multiplier utilization (200,704 busy cycles over job cycles, memory latency 40 cycles) | none, information | 95.6% (209,835 cycles) | `make test-long` (`rate_c256`), on the RTL of commit f8a0b9a, where `make test` ran it |
 | Dense 14x14x512 to 512, pad 1: multiplier utilization (200,704 busy cycles, as above) | none, information | 84.9% (236,334 cycles) | `make test-long` (`rate_c512`), on the RTL of commit f8a0b9a, where `make test` ran it |
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), on the RTL of commit f8a0b9a, where `make test` ran it |
-| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group, of 3 to 11 for two chunks and two k-groups, and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit a39205d |
-| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`), on the RTL of commit a39205d |
+| Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group, of 3 to 11 for two chunks and two k-groups, and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit 5b52450 |
+| Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`), on the RTL of commit 5b52450 |
 | 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), on RTL that no commit holds, from before commit 461bfda joined the 1x1 units |
 
 The sparse figure's busy cycle count equals the model's pass
 work (20,384 cycles), and the rest of its 25,722 cycles (seed larkspur) is
 the k-group load (2,697), the first V fill (9), gaps between passes (513),
 waits for the commit of the pass two back (1,456), other waits (337) and the
-last drain and write-out (327), as `sparse_target` prints them. On the RTL
+last drain and write-out (327), as `sparse_target` prints them on the RTL
+of commit 5b52450. These parts add to 25,723, one cycle more than the job's
+count, and the difference is not traced. On the RTL
 of commit 4960e09, whose walkers do not start the next pass together and
 whose decoder writes one block at a time, the figure was 0.501.
 
@@ -144,7 +146,9 @@ installs the Python packages, checks the tools and runs the test command:
 A clean-clone run of `.ci/run` of commit 5cd19d0 with an empty HOME took
 22 min 5 s on an 8-core machine, within the half hour that CI aims at. A
 clean-clone run of commit 5636e1c (the same RTL and tests) limited to two
-cores took 70 min 16 s.
+cores took 70 min 16 s. A clean-clone run of commit 5b52450 (the same RTL)
+took 53 min 1 s on the same 8 cores, which it shared with two layout runs and
+a synthesis run.
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
