@@ -1533,7 +1533,8 @@ Block list (sparse)        64 x 18       16         none (1,152 bits of flip-flo
 The dense scratchpad holds 744 macros and the sparse one 984 (``make
 macros``). Of the sparse ones, 24 are the dense weight store, which the sparse
 build keeps with its enables low and synthesis removes, so the synthesized
-sparse scratchpad holds 960 (``make synth-sparse-sk_spad``).
+sparse scratchpad holds 960 (``make synth-sparse-sk_spad`` on the RTL of commit
+3fe9d0e).
 
 5.2 Synthesis and layout
 ------------------------

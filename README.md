@@ -107,28 +107,33 @@ known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
 
-`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. `SK_SPARSE=1` selects the sparse build's file list (`make synth-sparse-sk_sparse_dec`, `make synth-sparse-sk_spad`). The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. The table gives each unit's last result.
+`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. `SK_SPARSE=1` selects the sparse build's file list (`make synth-sparse-sk_sparse_dec`, `make synth-sparse-sk_spad`). The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. The table gives each unit's last result, with slacks rounded down to whole picoseconds, and the commit whose RTL was measured.
 
-| Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) |
-|---|---|---|---|---|---|
-| sk_regs | 16,125 | 2,298 | 0 | +1,368 | +921 |
-| sk_seq | 30,486 | 3,960 | 0 | +1,255 | +563 |
-| sk_dma | 75,257 | 11,514 | 0 | +1,557 | +351 |
-| sk_spad | 305,516 | 29,311 | 888 | +1,073 | +1,457 |
-| sk_xform | 68,925 | 10,702 | 0 | +1,529 | +624 |
-| sk_out | 288,434 | 27,891 | 0 | +414 | +111 |
-| sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 |
-| sk_acc_stage (part of sk_cluster) | 97,373 | 10,501 | 0 | +1,392 | +868 |
-| sk_sparse_dec (sparse build) | 54,958 | 8,397 | 7 | +1,476 | +751 |
-| sk_spad (sparse build) | 446,524 | 54,543 | 960 | +1,019 | +994 |
+| Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) | RTL of commit |
+|---|---|---|---|---|---|---|
+| sk_regs | 16,219 | 2,298 | 0 | +1,465 | +955 | 3fe9d0e |
+| sk_seq | 30,486 | 3,960 | 0 | +1,255 | +563 | a95931c |
+| sk_dma | 75,257 | 11,514 | 0 | +1,557 | +351 | 5636e1c |
+| sk_spad | 302,031 | 30,713 | 744 | +1,110 | +1,067 | 3fe9d0e |
+| sk_xform | 68,702 | 10,713 | 0 | +1,493 | +674 | 3fe9d0e |
+| sk_out | 288,165 | 27,939 | 0 | +311 | +124 | 3fe9d0e |
+| sk_cluster | 1,363,674 | 146,549 | 0 | +760 | +261 | 75c2fb3 |
+| sk_acc_stage (part of sk_cluster) | 96,622 | 10,501 | 0 | +1,417 | +828 | 3fe9d0e |
+| sk_sparse_dec (sparse build) | 60,215 | 8,996 | 7 | +1,095 | +673 | 3fe9d0e |
+| sk_spad (sparse build) | 446,259 | 54,543 | 960 | +1,008 | +1,027 | 3fe9d0e |
 
-The constraints hold no timing exception. The sk_seq and sk_dma rows were measured on the present RTL. The DMA's port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready. The sk_regs row was measured before the stop-to-idle changes of earlier versions, the sk_out row before the sparse drain was added, the sk_xform row before the shared SECDED word decoder gained its error flags, and the sk_spad and sk_cluster rows before tile-pass retry, the address and tag parity, deep and 1x1 layers and the sparse build's completion. The two sparse rows were measured on the RTL of the previous landing, before the chunk command tag and the block refetch on a bank double error. The sparse cluster has not been synthesized, so the timing of the whole present design is not established.
+The constraints hold no timing exception. The sequencer and DMA RTL of commits a95931c and 5636e1c is that of commit 3fe9d0e, and the RTL has not changed since 3fe9d0e, so every row but sk_cluster is of the present design. The sk_cluster row is of a cluster without tile-pass retry, the address and tag parity, deep and 1x1 layers or the sparse build. It takes over two hours and was not run again, and the sparse cluster has not been synthesized, so the timing of the whole design is not established. The DMA's port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready, and the output unit's by the accumulator read data into the sums of its output check (u_check).
 
-The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad, down from 888, and 984 in the sparse scratchpad, of which synthesis removes the 24 of the unused dense weight store. The synthesized sparse scratchpad holds 960 macros with the merged V RAM (32 words of 208 bits per half), as `make synth-sparse-sk_spad` counts them.
+The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad and 984 in the sparse scratchpad, of which synthesis removes the 24 of the unused dense weight store. `make synth-sk_spad` counts the 744 and `make synth-sparse-sk_spad` 960, with the merged V RAM (32 words of 208 bits per half).
 
-`make pnr` takes sk_regs and sk_seq, both under 40,000 cells, and the sparse decoder (54,958 cells) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). sk_regs passed on the RTL of the previous version: 0 unrouted nets, 0 router violations, setup slack +928.6 ps (slow) and +1,483.8 ps (fast), hold slack +42.4 ps and +43.6 ps. sk_seq and the sparse decoder have not been laid out, and the reduced sizes for larger units are not set up.
+`make pnr` takes sk_regs and sk_seq, both under 40,000 cells, and the sparse decoder (60,215 cells) through the whole stock flow at 40% utilization and a placement density of 0.60, and `syn/pnr_check.py` then requires every net routed, no router violation, and no negative setup or hold slack at the slow and fast corners (`syn/signoff.tcl`). The results on the RTL of commit 3fe9d0e are given below. sk_regs and sk_seq pass. The sparse decoder's run on the same commit was ended by the kernel for lack of memory in detailed routing, at 12.5 GB, while the sk_seq layout and a CI run shared the machine, and a second run from its saved global route did not finish in the time given to it, so the sparse decoder has not been laid out. The reduced sizes for larger units are not set up.
 
-`make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. `make xprop-regs` passed on the routed ASAP7 netlist of sk_regs from `make pnr-sk_regs` on the RTL of commit 0f06ba7. `make xprop-top-dense` and `make xprop-top-sparse` simulate the RTL of the dense and the sparse top, whose netlists are too large for Icarus, and passed on RTL that is not recorded, of commit 0f06ba7 or of a later commit up to df1d897. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
+| Unit | Core cells | Unrouted nets | Router violations | Setup slack, slow / fast (ps) | Hold slack, slow / fast (ps) | Result |
+|---|---|---|---|---|---|---|
+| sk_regs | 43,933 | 0 | 0 | +914.5 / +1,482.2 | +38.3 / +46.5 | pass |
+| sk_seq | 77,784 | 0 | 0 | +571.3 / +1,348.0 | +62.1 / +29.6 | pass |
+
+`make xprop` starts from X in Icarus, holds every input idle and requires every control output to be known in each of the 64 cycles after reset. `make xprop-regs` runs on the routed ASAP7 netlist of sk_regs from `make pnr-sk_regs`, and `make xprop-top-dense` and `make xprop-top-sparse` on the RTL of the dense and the sparse top, whose netlists are too large for Icarus. All three passed on the RTL of commit 3fe9d0e, each with 64 checks passed and none failed. `make netlist-sim` runs one top-level test on a Yosys netlist of the dense top in word-level cells, because the ASAP7 netlist of the top is too large to simulate here. It has not been run to the end.
 
 ## Known issues
 
