@@ -32,10 +32,10 @@ The findings are listed below.
        block by a ring prefix sum. Sparse sub-blocks are 4 tiles.
      - ``sparse_target`` runs the target layer with 410 of 1,024 blocks
        stored at random places on three seeds and fails above 0.5 of the
-       dense cycles. On the RTL of commit 4960e09 it measured 0.501
-       (``make test``), and 0.56 to 0.62 with the guest bitmaps cleared,
-       so the guests do what the fix claims. The README gives its figures
-       with and without the guest bitmaps.
+       dense cycles. On the RTL of commit 5b52450 it measured 0.488 to
+       0.489 (``make test``), and 0.52 to 0.58 with the guest bitmaps
+       cleared, so the guests do what the fix claims. The README gives the
+       cycle counts.
    * - DR-2
      - A fault in pass i while pass i - 1 is still writing. A checkpoint at the
        oldest unretired pass restarts pass i - 1 and rewrites its tiles, and
@@ -247,7 +247,7 @@ The findings are listed below.
        the last bank read; a lane failure in the last block of the slowest
        array with the next pass waiting is reported for its own pass, and
        both passes rerun exactly. ``sparse_target`` prints the job's cycles
-       by part. Both run in ``make test`` and pass.
+       by part. Both pass in the ``make test`` run of commit 5b52450.
    * - DR-18
      - 56x56x64 to 128 (two k-groups). A head read ahead in k-group 0's last
        pass is used by k-group 1's first pass after the lists are rewritten,
@@ -262,7 +262,8 @@ The findings are listed below.
        other first blocks and slots, repair of one list, stop while idle and
        in a pass, reset in mid-traffic, each followed by exact passes. List
        pieces per chunk are not built in the sparse build, so no test covers
-       them. The cases run in ``make test`` (seeds oak and rowan) and pass.
+       them. The cases pass in the ``make test`` run of commit 5b52450
+       (seeds oak and rowan).
    * - DR-19
      - The next k-group's load overlaps the last pass's drain. A drain-port
        double error reruns that pass after the banks partly hold the next

@@ -115,6 +115,19 @@ dv/unit/spad_bank                      Read-after-write order of one RAM bank ag
                                        a reference memory and SECDED encoder: held
                                        write answered only for its own address,
                                        one-port and two-port halves
+dv/unit/ram                            The ASAP7 macro tiling of ``sk_ram_1rw`` and
+                                       ``sk_ram_1r1w`` (``SK_ASAP7_MACROS``, with the
+                                       macro models) against a reference memory, on
+                                       14 shapes: every scratchpad RAM shape, shapes
+                                       that reach the macros no scratchpad RAM uses,
+                                       and depths that leave a row of macros partly
+                                       empty. Each RAM is filled, then takes random
+                                       reads and writes, at times confined to four
+                                       words so that reads meet recent writes. Read
+                                       data is compared in every cycle, because it
+                                       must hold between reads, and a two-port read
+                                       of the word written in the same cycle must
+                                       return the old word
 dv/unit/spad_sparse                    Scratchpad of the sparse build against the
                                        testbench's own memories and SECDED encoder:
                                        home and guest V reads (codeword 1 of the V
@@ -333,7 +346,8 @@ dv/unit/sparse_dec                     Sparse decoder against streams packed by 
 
 The top-level tests of the dense build are listed below. ``make test-top``
 runs every one of them except rate_c256, rate_c512, rate_c2048 and
-conv1_rate, which run in ``make test-long`` only (section 4).
+conv1_rate, which run in ``make test-long`` only (section 4), and
+one_layer.
 
 =====================================  ===============================================
 Test                                   Checks
@@ -750,6 +764,16 @@ timeout_raise                          As timeout_lower with TIMEOUT 3,000 raise
                                        TIMEOUT before 100,000 cycles without
                                        progress, one within 64 cycles after. Also
                                        in the sparse build's list
+one_layer                              A measuring aid in the dense build that no
+                                       make target runs: one layer whose H, W, C, K,
+                                       pad, operation and memory latencies come from
+                                       plusargs (``+H= +W= +C= +K= +PAD= +OP=``
+                                       ``+RLAT= +WLAT=``, 14x14x64 to 64 at latency
+                                       40 by default), with ``+OP=2`` for a 1x1
+                                       layer, ``+BP=1`` for backpressure and
+                                       ``+EXTREME=1`` for every input and weight
+                                       -128. Output against the model, and the job,
+                                       busy and ideal busy cycles printed
 =====================================  ===============================================
 
 The tiles of a 1x1 layer are 4x4 output pixels (unit specification, section
@@ -763,12 +787,6 @@ checks that BUSY_CYCLES equals tiles x KB x CB, since each valid (tile, weight
 block) pair takes the arrays for exactly one cycle. Backpressure is on in every
 one of these tests except the rate tests, whose memory never stalls, as in
 dense_target.
-
-``one_layer`` runs a single packed layer whose H, W, C, K, pad, operation and
-memory latencies come from plusargs (``+H= +W= +C= +K= +PAD= +OP= +RLAT=
-+WLAT=``, and ``+BP=1`` for backpressure). ``+OP=2`` runs a 1x1 layer. It checks the output against the model and
-prints the job and busy cycles. It is a measuring aid and is not part of
-``make test``.
 
 For the bus tests the memory model can present read beats with a chance per
 cycle, fall silent on every channel for a number of cycles, hold the write
@@ -861,9 +879,10 @@ job writes every V word of both halves, the testbench then puts a double
 error into both codewords of every V word of slots 1 to 3, and a one-tile
 layer (4 x 4 x 64 to 8, pad 0) runs. That job must end OK and exact against
 the model, with no error log entry and CORR_COUNT 0, because a pass of one
-tile never reads those words. The test passes on the clean design (seeds
-chickweed and groundsel) and kills m37 on seed chickweed, again first through
-a_svb_written, whose 1,000 failures end the run. Run by hand on the same
+tile never reads those words. The test passes in the ``make test`` run of
+commit 5b52450 (seeds chickweed and groundsel). It kills m37 on seed
+chickweed, again first through a_svb_written, whose 1,000 failures end the
+run. Run by hand on the same
 binary with ``+MUTANT=37`` and the error limit raised, the test's own checks
 fail as well: the job ends with FAULT, V RAM double errors fill the error log,
 and no output is written. The row keeps sparse_random as its test.
@@ -1003,10 +1022,10 @@ which started empty.
 
 The figures below show where a top-level build spent its time on commit
 54b3355 (the RTL of commit 921093c), whose build joined Verilator's output
-into unity files. The present build compiles file by file (section 4). They
-were taken on the shared eight-core machine with two compile jobs while other
-work kept the load average between 10 and 16, so they are well above those of
-an idle machine. Only the clean build started near idle (load 0.2, rising to
+into unity files. The top-level builds of the Makefile compile file by file
+(section 4). The figures were taken on the shared eight-core machine with two
+compile jobs while other work kept the load average between 10 and 16, so
+they are well above those of an idle machine. Only the clean build started near idle (load 0.2, rising to
 12 while it ran).
 
 =====================================  ==========  ================================
@@ -1301,8 +1320,7 @@ cycles per (slot, kb). Misses are printed in the format above, and the test
 fails below 99%. Its figure is kept apart from the 2,000-flip figure. One
 run (seed bracken) on the RTL of commit a39205d counted 300 flips in 112
 jobs and 316,691 cycles. 30 jobs had two chunks and 20 two or three k-groups,
-and 42
-and 49 of the counted flips fell in them. 70 were corrected, 171 detected and
+and 42 and 49 of the counted flips fell in them. 70 were corrected, 171 detected and
 recovered, 59 harmless, none stopped and none missed, so 100.00% against the
 target of 99%. No flip was charged by time. The run left 13 flips in passes
 rerun for another flip and 13 RAM flips whose word was not read again out of
@@ -1666,11 +1684,13 @@ sparse_conv1_limits                    The 1x1 size limits of conv1_limits on th
                                        K = 4,096 at 3x2 and at one pixel): each
                                        expected OK, exact and written once, and the
                                        queue is restarted after a job that ends
-                                       HALTED. The two C = 2,048 jobs end with
-                                       BAD_WEIGHTS and fail their STATUS,
-                                       IRQ_STATUS and output checks (known issue
-                                       sparse_conv1_limits.enoki, caused by
-                                       sparse_conv1_deep)
+                                       HALTED, so all seven run. In the
+                                       ``make test`` run of commit 5b52450 the five
+                                       supported sizes end OK and exact, and the two
+                                       C = 2,048 jobs end with BAD_WEIGHTS and fail
+                                       their STATUS, IRQ_STATUS and output checks
+                                       (known issue sparse_conv1_limits.enoki,
+                                       caused by sparse_conv1_deep)
 sparse_recovery_cost (DR-8, DR-20)     Sparse target layer, memory latency 40 and no
                                        backpressure: a V write flip, a partial sum
                                        flip, a staging, weight bank and block list
