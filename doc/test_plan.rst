@@ -219,25 +219,25 @@ dv/unit/out                            3x3 and 1x1 drains against the interface
                                        length of 64 items; a flip of any quotient
                                        bit while it feeds post-processing gives
                                        one output-transform report for its slot
-                                       before dr_done. A second bench
+                                       before dr_done. The sparse build of this
+                                       bench (SPARSE = 1) runs the same cases on
+                                       4-slot drains, with home and guest words,
+                                       expected counts from a model of the
+                                       decoder's count port and a third of the
+                                       words unreached and filled with stale data;
+                                       it adds a count fault in a guest word, a
+                                       lane fault in a home word, a double error
+                                       in a guest word and a flip in the home and
+                                       guest add, and wrap drains whose home and
+                                       guest lanes are 2^30 or more in magnitude
+                                       with one sign per lane, so that many add
+                                       past the int32 range, with no report and
+                                       exact staging words (DR-21). A second bench
                                        (tb_dma_wr) checks every output byte of 3x3
                                        and 1x1 write-out passes, written once at its
                                        NHWC address from the right staging byte,
                                        with partial tiles, random strides and piece
-                                       backpressure. The sparse build of the bench
-                                       (SPARSE = 1) runs the same cases on 4-slot
-                                       drains, with home and guest words, expected
-                                       counts from a model of the decoder's count
-                                       port and a third of the words unreached and
-                                       filled with stale data; it adds a count
-                                       fault in a guest word, a lane fault in a
-                                       home word, a double error in a guest word
-                                       and a flip in the home and guest add, and
-                                       wrap drains whose home and guest lanes
-                                       are 2^30 or more in magnitude with one sign
-                                       per lane, so that many add past the int32
-                                       range, with no report and exact staging
-                                       words (DR-21). A third bench (tb_dma_bus)
+                                       backpressure. A third bench (tb_dma_bus)
                                        runs the whole DMA against a memory that
                                        withholds answers: the timeout pulse is
                                        checked in every cycle against the interface
