@@ -959,9 +959,11 @@ sparse          6       5       1                 0
 Total          36      31       4                 1
 ===========  ====  ======  ======  ================
 
-The run took 59.1 min on the shared eight-core machine, with no compiler
-cache and a load average of 21 to 25 from other work, one more sparse
-testbench build of three compile jobs among it. The two shared builds ran side
+The ``make mutants-ci`` run of the clean-clone ``.ci/run`` of commit 5b52450
+gives the same tally per unit. The run of commit d5b7088 took 59.1 min on the
+shared eight-core machine, with no compiler cache and a load average of 21 to
+25 from other work, one more sparse testbench build of three compile jobs
+among it. The two shared builds ran side
 by side with two compile jobs each, beside three unit testbench builds or
 proofs of two jobs each, so ``JOBS=4`` gave up to ten compile processes. The
 shared builds set the length of the run, as the phases below show. In that
