@@ -47,8 +47,18 @@ test_model.py, 1x1 ConvInteger         int32 accumulations of 12 random 1x1 laye
                                        against onnxruntime: H and W from 1, C in the
                                        range of every 1x1 region shape up to 2,048,
                                        K to 149, and every input -128 in three of them
-test_model.py, Winograd                Winograd accumulations equal direct ones
-test_model.py, requantization          7.2 against Python integers, extremes included
+test_model.py, Winograd                Winograd accumulations equal direct ones and
+                                       a NumPy Winograd reference over the whole
+                                       12-bit range of U. A C = 2,048 layer whose M
+                                       reaches 2^31 wraps as int32, and a U of 2,048
+                                       is rejected
+test_model.py, packing and checks      3x3 and 1x1 weights packed at the addresses
+                                       of 5.2, and ten layers with an illegal
+                                       operation, H, W, C, K or ReLU rejected by the
+                                       descriptor check
+test_model.py, requantization          7.2 against Python integers, extremes
+                                       included, and through the parameter table of
+                                       a 1x1 layer with its ignored bits random
 test_model.py, sparse format           The byte layout of one block by example.
                                        Random layers with 60% zero blocks (C up to
                                        600, several k-groups and chunks), with
@@ -91,6 +101,11 @@ test_model.py, sparse layer            Every 3x3 case in ``dv/tests/cases``,
                                        sparse layers with weights over all 12 bits
                                        against an independent NumPy reader, Winograd
                                        convolution and requantization
+test_model.py, sparse lane sum         C = 2,048, every input -128 and U = -2,048 at
+                                       position 5 on one and on eight lanes: all
+                                       256 cbs stored overflow the 64-block limit,
+                                       and 128 cbs give every such lane 2^30, the
+                                       largest legal lane sum (DR-21)
 =====================================  ===============================================
 
 The sparse tests check the model and the format of the interface
@@ -1925,8 +1940,8 @@ sk_secded_word.v 21 to 32   Both   check_bits, for the lane and tail widths
 3.2 Cover points
 ----------------
 
-The cover points are cover properties in bound checkers. Those below were
-added for the corner cases of the requirements and of section 2.3. The
+The cover points are cover properties in bound checkers. Those below cover
+the corner cases of the requirements and of section 2.3. The
 checkers of the cluster and the array hold six more (c_fast_return,
 c_err_lane, c_err_vpar, c_err_tag, c_load_at_swap and c_sw_waiting).
 
