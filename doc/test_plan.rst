@@ -1276,7 +1276,8 @@ It took 176 s of processor time, against 131 s for the draw of one chunk and
 one k-group per pass (410 jobs, 773,813 cycles, on RTL that is not recorded,
 of commit d5b7088 or of a later commit up to a39205d), because a flip in a
 deeper pass costs more cycles. The table gives the classes per site class.
-The run of commit 5b52450 gives the same counts and the same table.
+The ``make test`` run of commit 5b52450 gives the same counts and the same
+table.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1344,8 +1345,8 @@ rerun for another flip and 13 RAM flips whose word was not read again out of
 the count. It took 55 s of processor time, against 45 s for the draw of one
 chunk and one k-group per pass (82 jobs, 289,943 cycles, on RTL that is not
 recorded, of commit d5b7088 or of a later commit up to a39205d). The table
-gives the classes. The run of commit 5b52450 gives the same counts and the
-same table.
+gives the classes. The ``make test`` run of commit 5b52450 gives the same
+counts and the same table.
 
 ==========================  =====  =========  =========  =======  ========  ======
 Class                       Flips  Corrected  Recovered  Stopped  Harmless  Missed
@@ -1823,8 +1824,8 @@ run left 22 flips in passes rerun for another flip and 34 RAM flips whose
 word was not read again out of the count. It took 30 s of processor time,
 against 17 s for the draw of one chunk and one k-group per pass (53 jobs,
 93,639 cycles, on RTL that is not recorded, of commit d5b7088 or of a later
-commit up to a39205d). The table gives the classes. The run of commit 5b52450
-gives the same counts, the same table and the same miss.
+commit up to a39205d). The table gives the classes. The ``make test`` run of
+commit 5b52450 gives the same counts, the same table and the same miss.
 
 ::
 
