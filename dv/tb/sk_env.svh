@@ -142,6 +142,13 @@ class sk_env;
     ring_push_words(words);
   endtask
 
+  // Clears HALTED so that the queue takes the next job, dropping the halted
+  // job from the write check unless told to keep it
+  task restart_halted(sk_layer layer, bit drop = 1);
+    if (drop) write_check.remove(layer);
+    write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
+  endtask
+
   // Polls RING_HEAD until it reads target; 0 when the bound runs out
   task wait_head(int unsigned target, longint unsigned limit, output bit reached);
     longint unsigned begun = sys.cycle;

@@ -112,8 +112,7 @@ class sk_tests_layers;
     env.read(sk_reg::status, status);
     if (sk_reg::result_of(status) != sk_reg::result_ok) begin
       sk_report::fail($sformatf("%s: STATUS 0x%08h, expected result OK", layer.describe(), status));
-      env.write_check.remove(layer);
-      env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
+      env.restart_halted(layer);
       return;
     end
     env.check_job(layer);

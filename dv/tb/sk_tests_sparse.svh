@@ -105,10 +105,8 @@
     if (result == sk_reg::result_ok) env.check_job(layer);
 
     // restart past a failed job
-    if ((status & sk_reg::status_halted) != 0) begin
-      if (result == sk_reg::result_ok) env.write_check.remove(layer);
-      env.write(sk_reg::ctrl, sk_reg::ctrl_run | sk_reg::ctrl_restart);
-    end
+    if ((status & sk_reg::status_halted) != 0)
+      env.restart_halted(layer, result == sk_reg::result_ok);
   endtask
 
   // Reads every error log entry, popping each; 1 when one has the source
