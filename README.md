@@ -87,7 +87,7 @@ Measured results are filled in by the runs named beside them.
 | Dense 14x14x2,048 to 64, pad 1: multiplier utilization (100,352 busy cycles, as above) | none, information | 15.5% (649,393 cycles) | `make test-long` (`rate_c2048`), on the RTL of commit f8a0b9a, where `make test` ran it |
 | Fault campaign, 1x1 slice: 300 random single-bit flips during random 1x1 jobs, same classes and rules. The shares, C and K of the 3x3 draw, so one or two chunks and one to three k-groups per layer, with H and W of 3 to 40 for one chunk and one k-group, of 3 to 11 for two chunks and two k-groups, and of 3 to 20 otherwise | at least 99% | 100.00% (70 corrected, 171 detected and recovered, 59 harmless, none stopped or missed; 42 flips in layers of two chunks, 49 in layers of two or three k-groups) | `make test` (`conv1_campaign`), on the RTL of commit 5b52450 |
 | Fault campaign, sparse build: 500 random single-bit flips during random sparse jobs, same classes and rules, with walkers, decoder, block lists, weight banks and guest V words. The layers of the 3x3 draw, so one or two chunks and one to three k-groups per layer, each k-group loaded through the decoder, one in eight a 1x1 layer, and every 25th job a 16x16x64 to 64 layer | at least 99% | 99.80% (131 corrected, 199 detected and recovered, 169 harmless, none stopped, 1 missed: a walker's queued list entry, known issue sparse_walker_queue_flip; 129 flips in layers of two chunks, 190 in layers of two or three k-groups) | `make test` (`sparse_campaign`), on the RTL of commit 5b52450 |
-| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), on RTL that no commit holds, from before commit 461bfda joined the 1x1 units |
+| 1x1 56x56x64 to 64: multiplier utilization (12,544 busy cycles over job cycles, memory latency 40 cycles) | none, information | 47.1% (26,622 cycles) | `make test-long` (`conv1_rate`), on RTL that no commit holds, from before commit 461bfda joined the 1x1 units, where `make test` ran it |
 
 The sparse figure's busy cycle count equals the model's pass
 work (20,384 cycles), and the rest of its 25,722 cycles (seed larkspur) is
@@ -95,9 +95,7 @@ the k-group load (2,697), the first V fill (9), gaps between passes (513),
 waits for the commit of the pass two back (1,456), other waits (337) and the
 last drain and write-out (327), as `sparse_target` prints them on the RTL
 of commit 5b52450. These parts add to 25,723, one cycle more than the job's
-count, and the difference is not traced. On the RTL
-of commit 4960e09, whose walkers do not start the next pass together and
-whose decoder writes one block at a time, the figure was 0.501.
+count, and the difference is not traced.
 
 A drain repeat runs under the next pass's accumulate and adds no array
 cycles, so its figures only reflect the later write-out of the repeated pass,
@@ -107,7 +105,7 @@ known-issues list gives the cause of each figure below 85%.
 
 ## Synthesis
 
-`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. `SK_SPARSE=1` selects the sparse build's file list (`make synth-sparse-sk_sparse_dec`, `make synth-sparse-sk_spad`). The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. The table gives each unit's last result, with slacks rounded down to whole picoseconds, and the commit whose RTL was measured.
+`make synth` runs the OpenROAD flow on ASAP7 for each unit from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`), then times each netlist with `syn/sta.tcl`. `SK_SPARSE=1` selects the sparse build's file list (`make synth-sparse-sk_sparse_dec`, `make synth-sparse-sk_spad`). The clock is 2.78 ns (360 MHz), and every input and output carries an external delay of 834 ps maximum and 139 ps minimum. The whole top level is about 2.1 million cells, so each unit runs alone. Timing is taken at the slow corner before placement, with ideal clocks and high-fanout nets buffered in memory. The table gives each unit's result, with slacks rounded down to whole picoseconds, and the commit whose RTL was measured.
 
 | Unit | Cells | Flops | Macros | Internal slack (ps) | Port slack (ps) | RTL of commit |
 |---|---|---|---|---|---|---|
@@ -122,7 +120,7 @@ known-issues list gives the cause of each figure below 85%.
 | sk_sparse_dec (sparse build) | 60,215 | 8,996 | 7 | +1,095 | +673 | 3fe9d0e |
 | sk_spad (sparse build) | 446,259 | 54,543 | 960 | +1,008 | +1,027 | 3fe9d0e |
 
-The constraints hold no timing exception. The sequencer and DMA RTL of commits a95931c and 5636e1c is that of commit 3fe9d0e, and the RTL has not changed since 3fe9d0e, so every row but sk_cluster is of the present design. The sk_cluster row is of a cluster without tile-pass retry, the address and tag parity, deep and 1x1 layers or the sparse build. It takes over two hours and was not run again, and the sparse cluster has not been synthesized, so the timing of the whole design is not established. The DMA's port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready, and the output unit's by the accumulator read data into the sums of its output check (u_check).
+The constraints hold no timing exception. The sequencer and DMA RTL of commits a95931c and 5636e1c is that of commit 3fe9d0e, so every row but sk_cluster is of the RTL of commit 3fe9d0e. The sk_cluster row is of a cluster without tile-pass retry, the address and tag parity, deep and 1x1 layers or the sparse build, and a run of sk_cluster takes over two hours. The sparse cluster has not been synthesized, so the timing of the whole design is not established. The DMA's port slack is set by the TIMEOUT register's compare with the stall count into the decoder's read ready, and the output unit's by the accumulator read data into the sums of its output check (u_check).
 
 The RAM wrappers tile each array from the ASAP7 macros with the fewest padding bits (`make macros`, a Yosys elaboration count): 744 macros in the dense scratchpad and 984 in the sparse scratchpad, of which synthesis removes the 24 of the unused dense weight store. `make synth-sk_spad` counts the 744 and `make synth-sparse-sk_spad` 960, with the merged V RAM (32 words of 208 bits per half).
 
@@ -153,7 +151,8 @@ A clean-clone run of `.ci/run` of commit 5cd19d0 with an empty HOME took
 clean-clone run of commit 5636e1c (the same RTL and tests) limited to two
 cores took 70 min 16 s. A clean-clone run of commit 5b52450 (the same RTL)
 took 53 min 1 s on the same 8 cores, which it shared with two layout runs and
-a synthesis run.
+a synthesis run. A clean-clone run of commit 69bcfb1 (the same RTL) limited to two
+cores took 60 min 34 s, while other simulations used the remaining six.
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
@@ -176,8 +175,8 @@ its cache in `build/ccache`, which a clean clone starts empty.
 | `xprop`, `netlist-sim`, `macros` | Reset from X in Icarus, a top-level test on a word-level netlist, and the macro count of the RAM wrappers (outside CI) |
 
 The top-level testbench simulated about 10,000 clock cycles per second on one
-core on the RTL of commit 30080d5 (`rate_c2048` of `make test`, about 650,000
-cycles in about a minute), so `make test` runs its top-level tests side by
+core on the RTL of commit 30080d5 (`rate_c2048`, which `make test` ran at
+that commit, about 650,000 cycles in about a minute), so `make test` runs its top-level tests side by
 side. A top-level testbench build takes a few minutes, because its C++ is
 compiled file by file (`doc/test_plan.rst`, section 4).
 
