@@ -2020,8 +2020,8 @@ command took 70 min 10 s, within the 120 minutes that CI must stay well
 inside on such a machine. The same run of commit 69bcfb1 (the same RTL, with
 every job of sparse_conv1_limits run) took 60 min 34 s on two cores
 (``taskset -c 6,7``) while top-level simulations ran on the other six. The
-same run of commit 5cd19d0 on all eight cores took 22 min 5 s, within the half
-hour.
+same run of commit 5cd19d0 on all eight cores took 22 min 5 s, and that of
+commit 80cd90a 25 min 54 s, within the half hour.
 
 The layer figures for information and the further seeds of the random tests
 run in ``make test-long``, outside CI, on the same binaries. They are listed

@@ -152,7 +152,8 @@ clean-clone run of commit 5636e1c (the same RTL and tests) limited to two
 cores took 70 min 16 s. A clean-clone run of commit 5b52450 (the same RTL)
 took 53 min 1 s on the same 8 cores, which it shared with two layout runs and
 a synthesis run. A clean-clone run of commit 69bcfb1 (the same RTL) limited to two
-cores took 60 min 34 s, while other simulations used the remaining six.
+cores took 60 min 34 s, while other simulations used the remaining six. A clean-clone run of commit 80cd90a (the same RTL) took 25 min 54 s on
+the 8 cores.
 `.ci/run` and `make mutants` use ccache when it is installed. `.ci/run` keeps
 its cache in `build/ccache`, which a clean clone starts empty.
 
